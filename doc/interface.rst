@@ -1,0 +1,545 @@
+Poplar-FFT interface specification
+==================================
+
+Poplar-FFT computes complex DFTs of run-time size on 16-bit I/Q samples held in system memory. Software places 32-byte descriptors on a descriptor ring, advances the ring's producer index through the register port, and receives one 16-byte completion record per descriptor, in descriptor order, on a completion ring. Each job reads its input samples from memory, transforms them in block floating point and writes 16-bit output samples with one block exponent for the whole job.
+
+Everything in this document is visible at the ports. The storage order of samples inside the engine, its bank mapping and its pipeline depths are not, and a testbench must not depend on them.
+
+Ports
+-----
+
+The block has one clock and one reset. Both bus interfaces are synchronous to ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - description
+   * - ``clk_i``
+     - in
+     - logic
+     - clock, 614.4 MHz
+   * - ``rst_ni``
+     - in
+     - logic
+     - asynchronous active-low reset, also ARESETn of both bus interfaces
+   * - ``lite_req_i``
+     - in
+     - ``lite_req_t``
+     - AXI4-Lite slave, request channels (AW, W, B ready, AR, R ready)
+   * - ``lite_rsp_o``
+     - out
+     - ``lite_rsp_t``
+     - AXI4-Lite slave, response channels
+   * - ``axi_req_o``
+     - out
+     - ``axi_req_t``
+     - AXI4 master, request channels
+   * - ``axi_rsp_i``
+     - in
+     - ``axi_rsp_t``
+     - AXI4 master, response channels
+   * - ``irq_o``
+     - out
+     - logic
+     - level interrupt, high while an enabled interrupt status bit is set
+
+The channel structs are type parameters of ``ppl_fft_top``. The defaults in ``ppl_pkg`` use a 12-bit register address, 32-bit register data, a 40-bit AXI4 address, 128-bit AXI4 data and 4-bit AXI4 IDs.
+
+Register map
+------------
+
+Registers are 32 bits wide at 4-byte aligned offsets. Bytes whose ``WSTRB`` bit is clear are not written. Reserved bits read as zero and ignore writes. A read or write of an offset not listed returns ``SLVERR``, a write there has no effect and a read there returns zero. Writes to read-only registers return ``OKAY`` and have no effect.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x5050_4C46
+     - block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x0001_0000
+     - major version in [31:16], minor in [15:0]
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``, [1] ``IRQ_CPL_EN``, [2] ``IRQ_ERR_EN``
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0x2
+     - [0] ``BUSY``, [1] ``IDLE``
+   * - 0x010
+     - ``DRING_BASE_LO``
+     - RW
+     - 0
+     - descriptor ring base [31:5], bits [4:0] read as zero
+   * - 0x014
+     - ``DRING_BASE_HI``
+     - RW
+     - 0
+     - descriptor ring base [39:32] in bits [7:0]
+   * - 0x018
+     - ``DRING_SIZE``
+     - RW
+     - 4
+     - [3:0] ``LOG2``, the ring holds 2^LOG2 descriptors, 1 to 12
+   * - 0x01C
+     - ``DRING_PROD``
+     - RW
+     - 0
+     - [15:0] producer index, written by software
+   * - 0x020
+     - ``DRING_CONS``
+     - RO
+     - 0
+     - [15:0] consumer index, the number of descriptors fetched
+   * - 0x030
+     - ``CRING_BASE_LO``
+     - RW
+     - 0
+     - completion ring base [31:4], bits [3:0] read as zero
+   * - 0x034
+     - ``CRING_BASE_HI``
+     - RW
+     - 0
+     - completion ring base [39:32] in bits [7:0]
+   * - 0x038
+     - ``CRING_SIZE``
+     - RW
+     - 4
+     - [3:0] ``LOG2``, the ring holds 2^LOG2 records, 1 to 12
+   * - 0x03C
+     - ``CRING_PROD``
+     - RO
+     - 0
+     - [15:0] the number of records whose write response has returned, good or bad
+   * - 0x040
+     - ``CRING_CONS``
+     - RW
+     - 0
+     - [15:0] consumer index, written by software
+   * - 0x050
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``CPL``, [1] ``ERR``
+   * - 0x054
+     - ``ERR_STATUS``
+     - W1C / RO
+     - 0
+     - [0] ``CPL_WRITE_ERR`` (W1C), [31:16] ``FIRST_INDEX`` (RO)
+   * - 0x058
+     - ``ERR_COUNT``
+     - RO
+     - 0
+     - [15:0] failed record writes since reset, wrapping
+
+Ring indices are free-running 16-bit counters. The slot of index ``i`` on a ring of 2^LOG2 entries is ``i mod 2^LOG2``. Index arithmetic is modulo 2^16.
+
+``STATUS.BUSY`` is set while any fetched descriptor has not yet had its completion record's write response, or a descriptor fetch is outstanding. ``STATUS.IDLE`` is set while ``BUSY`` is clear and no AXI4 transaction of the block is outstanding.
+
+``IRQ_STATUS.CPL`` is set when the write response of any completion record returns. ``IRQ_STATUS.ERR`` is set when that response is an error. ``irq_o`` is high while (``CPL`` and ``IRQ_CPL_EN``) or (``ERR`` and ``IRQ_ERR_EN``).
+
+``ERR_STATUS.CPL_WRITE_ERR`` is set by a completion record write whose response is ``SLVERR`` or ``DECERR``. When it goes from 0 to 1, ``FIRST_INDEX`` latches the completion ring index of that record. Further failures while the bit is set do not change ``FIRST_INDEX`` but do count in ``ERR_COUNT``.
+
+Writes to ``DRING_BASE_LO``, ``DRING_BASE_HI``, ``DRING_SIZE``, ``CRING_BASE_LO``, ``CRING_BASE_HI`` and ``CRING_SIZE`` take effect only while ``CTRL.ENABLE`` is 0 and ``STATUS.IDLE`` is 1, and are ignored otherwise. A write of a ``LOG2`` value outside 1 to 12 is ignored. A write to ``DRING_SIZE`` that takes effect also clears ``DRING_PROD`` and ``DRING_CONS``. A write to ``CRING_SIZE`` that takes effect also clears ``CRING_PROD``, ``CRING_CONS`` and the engine's completion write index.
+
+Register access rules
+~~~~~~~~~~~~~~~~~~~~~
+
+The slave handles one write and one read at a time. It accepts AW and W in either order or together and answers with B once both have arrived. Reads and writes are independent. A read that is accepted in the same cycle as a write to the same register returns the value before the write. ``ARREADY``, ``AWREADY`` and ``WREADY`` are high in the first cycle after reset when no access is pending.
+
+Where a software write and a hardware update meet on one register in the same cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - outcome
+   * - ``IRQ_STATUS``, ``ERR_STATUS.CPL_WRITE_ERR``
+     - the hardware set wins, the bit stays 1
+   * - ``ERR_STATUS.FIRST_INDEX``
+     - a failure in the same cycle as the write that clears ``CPL_WRITE_ERR`` leaves the bit set and latches the new index
+   * - ``DRING_PROD``
+     - the written value is used from the next cycle, a fetch decided in that cycle uses the old value
+   * - ``CRING_CONS``
+     - the written value is used from the next cycle, a record write decided in that cycle uses the old value
+   * - ``CTRL.ENABLE`` cleared
+     - no new descriptor fetch is issued, a fetch already issued completes, and every fetched descriptor runs to its completion record
+
+Descriptor ring
+---------------
+
+While ``CTRL.ENABLE`` is 1 and the fetch index differs from ``DRING_PROD``, the engine fetches descriptors from ``DRING_BASE + 32 * (index mod 2^LOG2)``. It fetches up to eight descriptors in one burst, never past the end of the ring in one burst, and keeps at most eight fetched descriptors that have not yet entered the load stage. ``DRING_CONS`` advances when a descriptor's data has arrived, after which software can reuse its slot. The engine treats every index from ``DRING_CONS`` up to ``DRING_PROD`` as posted, so software must keep ``DRING_PROD - DRING_CONS`` at or below the ring size. If it does not, the engine fetches slots as it finds them.
+
+Descriptor layout
+~~~~~~~~~~~~~~~~~
+
+Words are little-endian 32-bit values, word 0 at the lowest address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - meaning
+   * - 0
+     - 3:0
+     - ``P2``
+     - exponent of 2 in N
+   * - 0
+     - 6:4
+     - ``P3``
+     - exponent of 3 in N
+   * - 0
+     - 9:8
+     - ``P5``
+     - exponent of 5 in N
+   * - 0
+     - 12
+     - ``INVERSE``
+     - 1 for an inverse transform
+   * - 0
+     - 14:13
+     - ``MODE``
+     - scaling mode, 0 dynamic, 1 fixed, 2 unscaled, 3 illegal
+   * - 0
+     - 15
+     - ``FENCE``
+     - hold this job's load until every earlier job has completed
+   * - 0
+     - 31:16
+     - ``TAG``
+     - returned unchanged in the completion record
+   * - 1, 2
+     - 63:0
+     - ``SRC``
+     - byte address of input sample 0
+   * - 3, 4
+     - 63:0
+     - ``DST``
+     - byte address of output sample 0
+   * - 5
+     - 15:0
+     - ``SRC_STRIDE``
+     - distance between input samples, in samples
+   * - 5
+     - 31:16
+     - ``DST_STRIDE``
+     - distance between output samples, in samples
+   * - 6
+     - 23:0
+     - ``PASS_SHIFT``
+     - fixed mode, right shift of pass p in bits [3p+2:3p]
+   * - 6
+     - 27:24
+     - ``OUT_SHIFT``
+     - fixed mode, right shift at the output
+   * - 6
+     - 31:28
+     - reserved
+     - must be zero
+   * - 7
+     - 31:0
+     - reserved
+     - ignored
+
+Reserved bits of word 0 are ignored. Input sample n is the 32-bit word at ``SRC + 4 * n * SRC_STRIDE`` and output sample k goes to ``DST + 4 * k * DST_STRIDE``. I is in bits [15:0] and Q in bits [31:16], both two's complement.
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+N = 2^P2 * 3^P3 * 5^P5 is legal in two classes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - exponents
+     - sizes
+   * - OFDM
+     - 7 <= P2 <= 12, P3 = P5 = 0
+     - 128 to 4,096, six sizes
+   * - transform precoding
+     - P2 >= 2, P3 >= 1, N <= 3,240
+     - 12 to 3,240, 53 sizes
+
+The number of passes of a job is ceil(P2 / 3) + P3 + P5. Each fetched descriptor is checked in this order, and the first failing check sets its error code. A job that fails a check claims no buffer and causes no bus transfer. It completes in its turn with that code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - name
+     - condition
+   * - 6
+     - ``FETCH``
+     - either beat of the descriptor returned ``SLVERR`` or ``DECERR``
+   * - 1
+     - ``SIZE``
+     - the exponents are not in a legal class
+   * - 2
+     - ``MODE``
+     - ``MODE`` is 3
+   * - 3
+     - ``SCHEDULE``
+     - fixed mode with a nonzero reserved bit of word 6, or a nonzero ``PASS_SHIFT`` field at or beyond the job's pass count
+   * - 4
+     - ``STRIDE``
+     - ``SRC_STRIDE`` or ``DST_STRIDE`` is zero
+   * - 5
+     - ``ADDRESS``
+     - ``SRC`` or ``DST`` is not a multiple of 16, or the last byte of the input or output span lies at or beyond 2^40
+   * - 9
+     - ``NOT_SUPPORTED``
+     - a feature listed under current limitations
+
+Errors found later carry codes 7 (``LOAD``, an R error during the load) and 8 (``DRAIN``, a B error during the drain). Code 0 is success.
+
+Completion ring
+---------------
+
+The engine writes one record per descriptor, in descriptor order. Record ``c`` (the ``c``-th record since the completion ring was last cleared) goes to ``CRING_BASE + 16 * (c mod 2^LOG2)``. The engine does not start a record write while ``c - CRING_CONS`` is at or above the ring size, so a full ring stalls completion and, behind it, the whole engine. A record is written only after every write response of its job's output has returned.
+
+Record layout
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - meaning
+   * - 0
+     - 0
+     - ``PHASE``
+     - 1 on the ring's first lap, inverted on every lap, so it equals NOT bit LOG2 of ``c``
+   * - 0
+     - 7:4
+     - ``ERROR``
+     - error code, 0 on success
+   * - 0
+     - 31:16
+     - ``TAG``
+     - the descriptor's tag
+   * - 1
+     - 7:0
+     - ``EXPONENT``
+     - block exponent e, two's complement
+   * - 1
+     - 31:16
+     - ``DESC_INDEX``
+     - descriptor ring index of the job
+   * - 2
+     - 15:0
+     - ``PEAK``
+     - largest magnitude of any output I or Q value, 0 to 32,768
+   * - 2
+     - 31:16
+     - ``SAT_COUNT``
+     - saturation events of the job, held at 65,535
+   * - 3
+     - 31:0
+     - reserved
+     - zero
+
+Other bits are zero. ``EXPONENT``, ``PEAK`` and ``SAT_COUNT`` are valid for codes 0 and 8 and are zero otherwise.
+
+Software finds new records in either of two ways. It can compare ``PHASE`` with the value expected for the current lap, or it can read ``CRING_PROD``, behind which every record has had its write response. A slot behind ``CRING_PROD`` whose phase is still the previous lap's has failed. Software that skips a failed slot must write the failed lap's phase value into that slot's ``PHASE`` bit before it advances ``CRING_CONS`` past it, because otherwise the slot would show the expected phase again two laps later, before the engine has written it. Software must initialise a new ring to zero.
+
+Bus master behaviour
+--------------------
+
+Every AXI4 transfer of the block has these attributes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``ARID``, ``AWID``
+     - 0
+   * - ``ARSIZE``, ``AWSIZE``
+     - 16 bytes
+   * - ``ARBURST``, ``AWBURST``
+     - INCR
+   * - ``ARLEN``, ``AWLEN``
+     - 0 to 15
+   * - ``ARLOCK``, ``AWLOCK``, ``ARQOS``, ``AWQOS``, ``ARPROT``, ``AWPROT``
+     - 0
+   * - ``ARCACHE``, ``AWCACHE``
+     - 0b0011
+   * - addresses
+     - 16-byte aligned, and no burst crosses a 256-byte boundary
+
+At most eight read bursts are outstanding from AR acceptance to the last R beat, and at most eight write bursts from AW acceptance to B. W beats of a burst are not presented before that burst's AW has been presented, and bursts' W beats follow AW order. ``RREADY`` and ``BREADY`` can be low at any time. ``WSTRB`` is set only on the bytes of the job's own samples or record.
+
+Reads carry descriptor fetches and loads. A load at stride 1 reads N/4 beats from ``SRC`` in increasing address order, split at 256-byte boundaries. Writes carry outputs and completion records. An output at stride 1 writes N/4 beats to ``DST`` in increasing address order with every strobe set, split the same way. A record is one beat with every strobe set.
+
+Jobs are independent. A job's load can run before an earlier job's output has been written, and the engine gives no ordering between one job's output and a later job's input unless the later job sets ``FENCE``.
+
+Transform
+---------
+
+For input x[n], n = 0 to N-1, a forward job computes the unnormalised DFT X[k] = sum over n of x[n] * W^(nk) with W = exp(-2*pi*i/N). An inverse job uses W = exp(+2*pi*i/N), without the 1/N factor, which software applies. The output approximates X[k] / 2^e, where e is the block exponent of the record.
+
+The engine follows the arithmetic below exactly. A reference model that implements it matches the output samples, ``EXPONENT``, ``PEAK`` and ``SAT_COUNT`` bit for bit.
+
+Operators
+~~~~~~~~~
+
+All values are integers and every operation below is exact unless it is one of these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - operator
+     - definition
+   * - rnd(v, k)
+     - v / 2^k rounded to the nearest integer, ties to the even integer, for k >= 1. rnd(v, 0) = v
+   * - sh(v, s)
+     - rnd(v, s) for s > 0, and v * 2^(-s) for s <= 0
+   * - sat_w(v)
+     - v clamped to [-2^(w-1), 2^(w-1) - 1]. Each clamp of a value that did not fit is one saturation event
+   * - bits(P)
+     - 0 for P = 0, otherwise the position of the leading one of P plus one
+   * - mag(v)
+     - for a 20-bit word component v, v XOR (v >> 19) with an arithmetic shift, taken as a 19-bit unsigned value
+
+Operators act on each of I and Q separately. A word is a pair of 20-bit signed components.
+
+Pass schedule
+~~~~~~~~~~~~~
+
+For N = 2^P2 with P2 from 7 to 12, the radix list r_0 ... r_(P-1) has P = ceil(P2 / 3) entries. r_0 is 2 when P2 mod 3 = 1, 4 when P2 mod 3 = 2 and 8 when P2 mod 3 = 0, and every later entry is 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - radices
+   * - 128
+     - 2, 8, 8
+   * - 256
+     - 4, 8, 8
+   * - 512
+     - 8, 8, 8
+   * - 1,024
+     - 2, 8, 8, 8
+   * - 2,048
+     - 4, 8, 8, 8
+   * - 4,096
+     - 8, 8, 8, 8
+
+Let L_(-1) = 1 and L_p = L_(p-1) * r_p, so L_(P-1) = N. A storage index t is written with digits d_p in [0, r_p) as t = sum of d_p * L_(p-1). Its digit reversal is rev(t) = sum of d_p * N / L_p.
+
+Load
+~~~~
+
+The load forms A_0[t] from input sample n = rev(t). With x[n] = (xi, xq), the word is (xi, xq) for a forward job and (xi, -xq) for an inverse job, sign-extended to 20 bits, exactly. E starts at 0.
+
+Pass p
+~~~~~~
+
+Pass p reads array A_p and writes A_(p+1), with r = r_p, G = L_(p-1) and the pass shift s_p. For every block start b = 0, L_p, 2 * L_p, ... and every j from 0 to G-1 it forms one butterfly.
+
+1. Operands. a_m = A_p[b + m * G + j] and o_m = sat_18(sh(a_m, s_p)) for m = 0 to r-1.
+2. Twiddles. t_m = cmul(o_m, T(m * j * 4096 / L_p mod 4096)), where for o = (x, y) and T = (c, d), cmul(o, T) = (rnd(x * c - y * d, 16), rnd(x * d + y * c, 16)). T(k) = (round(cos(2 * pi * k / 4096) * 2^16), round(-sin(2 * pi * k / 4096) * 2^16)), rounded to nearest. The first pass has G = 1 and uses T(0) = (65536, 0) only, and every multiplication by T(0), T(1024), T(2048) or T(3072) is exact.
+3. Kernel. y_0 ... y_(r-1) is the radix-r DFT of t with these rules.
+
+   * r = 2: y_0 = t_0 + t_1, y_1 = t_0 - t_1.
+   * r = 4: y_k = sum over m of t_m * (-i)^(m * k), exactly.
+   * r = 8: u_m = t_m + t_(m+4) and v_m = t_m - t_(m+4) for m = 0 to 3. The rotated values are v'_0 = v_0, v'_1 = (rnd(K * (x + y), 16), rnd(K * (y - x), 16)) for v_1 = (x, y), v'_2 = (y, -x) for v_2 = (x, y), and v'_3 = (rnd(K * (y - x), 16), rnd(-K * (x + y), 16)) for v_3 = (x, y), with K = 46341. Then y_(2q) = sum over m of u_m * (-i)^(m * q) and y_(2q+1) = sum over m of v'_m * (-i)^(m * q) for q = 0 to 3, exactly.
+
+4. Store. A_(p+1)[b + k * G + j] = sat_20(rnd(y_k, g)), with the store shift g = 2 for radix 8, 1 for radix 4 and 0 for radix 2.
+
+After pass p, E grows by s_p + g. A_P[k] is output word k.
+
+Dynamic scaling
+~~~~~~~~~~~~~~~
+
+The peak of a pass, P_p, is the bitwise OR of mag(v) over both components of every word that pass p wrote. The load's peak P_(-1) covers every word the load wrote. With b = bits(P_(p-1)), the shift of pass p is
+
+* s_p = b - 17 for b <= 17, a left shift that is exact, and
+* s_p = b - 16 for b >= 18.
+
+The output shift uses b = bits(P_(P-1)).
+
+* Forward: s_out = b - 15 for b <= 15, and s_out = b - 14 for b >= 16.
+* Inverse: s_out = b - 14.
+
+The inverse rule leaves room for the negation of Q at the output, which can turn -2^15 into +2^15. With these rules no conversion of a dynamic job can saturate, and ``SAT_COUNT`` is always 0.
+
+Output
+~~~~~~
+
+Output sample k is (sat_16(sh(w_i, s_out)), sat_16(sh(w_q', s_out))) for the final word (w_i, w_q), where w_q' = w_q for a forward job and -w_q for an inverse job, negated exactly before the shift. The block exponent is e = E + s_out, so output * 2^e approximates the transform of the integer input.
+
+``PEAK`` is the largest |v| over both components v of every output sample. ``SAT_COUNT`` counts the saturation events of the operand, store and output conversions of the job, and holds at 65,535.
+
+Fixed and unscaled modes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+In fixed mode s_p is ``PASS_SHIFT`` field p, a right shift of 0 to 7, and s_out is ``OUT_SHIFT``. The store shifts are those of dynamic mode. In unscaled mode s_p = 0, g = 0 and s_out = 0, so e = 0. Both modes can saturate, and every saturation event counts.
+
+Accuracy
+~~~~~~~~
+
+Accuracy is measured against a double-precision DFT of the same integer input, with the output scaled by 2^e. For complex Gaussian input 12 dB below full scale in dynamic mode the specification's limits are an SQNR of 76 dB at every power-of-two size and 72 dB at every precoding size, and for a full-scale bin-centred tone 70 dB. By the triangle inequality an SQNR of S dB bounds the output energy, so sum |X|^2 * 4^e / (N * sum |x|^2) lies within (1 +/- 10^(-S/20))^2. At 76 dB that is 1 +/- 3.2 * 10^(-4), which is the Parseval limit.
+
+A full-scale tone between bins spreads over every output bin, and 16-bit output rounding alone then limits SQNR to about 62 to 65 dB at 4,096 points. Such tones are measured for information only.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - outcome
+   * - a failed descriptor check
+     - no buffer and no transfer, record with the check's code in the job's turn
+   * - R error on a descriptor fetch
+     - the descriptors with an error beat complete with ``FETCH``, the others of that burst run normally
+   * - R error during a load
+     - no further read bursts are issued for the job, read bursts already issued are received and dropped, nothing is written to ``DST``, record with ``LOAD``
+   * - B error on an output burst
+     - the remaining bursts are still written, record with ``DRAIN`` and valid ``EXPONENT``, ``PEAK`` and ``SAT_COUNT``
+   * - B error on a completion record
+     - ``CPL_WRITE_ERR``, ``FIRST_INDEX``, ``ERR_COUNT`` and ``IRQ_STATUS.ERR`` as above, ``CRING_PROD`` still advances, the slot keeps its old contents
+   * - completion ring full
+     - completion stalls until software advances ``CRING_CONS``
+
+No error response stops the engine. Errors of one job never change another job's output or record.
+
+Reset
+-----
+
+Reset is asynchronous in assertion and is released synchronously to ``clk_i`` by the system. It clears every register to the reset value in the map, forgets every fetched descriptor and every job in flight, and frees every buffer. Buffer contents are undefined after reset. While ``rst_ni`` is low every VALID and READY output of both interfaces is low and ``irq_o`` is low, so no port accepts a transfer. The register port accepts an access in the first cycle after ``rst_ni`` rises.
+
+``rst_ni`` is ARESETn of both interfaces, so the interconnect ports attached to the block must be reset with it, as the AXI protocol requires. To reset the block alone, software first clears ``CTRL.ENABLE`` and waits for ``STATUS.IDLE``. After that no transaction is outstanding and reset loses no completed work.
+
+Current limitations
+-------------------
+
+These features are specified above but not yet built. A job that needs one completes with ``NOT_SUPPORTED`` (code 9) once every other check has passed, with no buffer claimed and no bus transfer.
+
+* transform precoding sizes (P3 >= 1)
+* fixed and unscaled modes
+* ``SRC_STRIDE`` or ``DST_STRIDE`` other than 1
+* ``FENCE`` set
