@@ -3,11 +3,17 @@ module ppl_job_queue
 #(
     parameter ppl_cfg_t Cfg = DefaultCfg
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  ppl_regs_cfg_t             cfg_i,
+    input logic clk_i,
+    // the assertions sample the reset synchronously in disable iff, which is simulation only
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // the completion ring fields of the configuration are not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ppl_regs_cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic [RingIndexWidth-1:0] dring_cons_o,
-    output logic                      busy_o,
+    output logic busy_o,
 
     // descriptor reads
     output logic           rd_req_valid_o,
@@ -15,12 +21,300 @@ module ppl_job_queue
     output ppl_dma_req_t   rd_req_o,
     input  logic           rd_data_valid_i,
     output logic           rd_data_ready_o,
+    // the tag is checked by the assertions only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  ppl_dma_rdata_t rd_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // decoded jobs
     output logic     job_valid_o,
     input  logic     job_ready_i,
     output ppl_job_t job_o
 );
+
+  localparam int unsigned MaxFetch = 8;
+  localparam int unsigned Depth = Cfg.desc_prefetch;
+  localparam int unsigned CreditWidth = $clog2(Depth + 1);
+  localparam int unsigned FetchWidth = $clog2(MaxFetch + 1);
+  localparam int unsigned SlotWidth = MaxLog2N + 1;
+  localparam int unsigned DescBytesLog2 = 5;
+  localparam int unsigned SettleCycles = 2;
+  localparam int unsigned HalfFetch = (Depth < MaxFetch ? Depth : MaxFetch) / 2;
+
+  typedef enum logic [1:0] {
+    FetchIdle,
+    FetchRequest,
+    FetchWait
+  } fetch_state_e;
+
+  typedef logic [RingIndexWidth-1:0] index_t;
+  typedef logic [FetchWidth-1:0] fetch_count_t;
+  typedef logic [CreditWidth-1:0] credit_t;
+
+  fetch_state_e                 state_q;
+  index_t                       fetch_q;
+  index_t                       cons_q;
+  logic         [ SeqWidth-1:0] seq_q;
+  credit_t                      credit_q;
+  fetch_count_t                 expected_q;
+  fetch_count_t                 arrived_q;
+  logic         [          1:0] settle_q;
+  logic                         data_ready_q;
+  logic                         rd_req_valid_q;
+  ppl_dma_req_t                 rd_req_q;
+
+  // fetch decision, two registered steps
+  index_t                       ring_mask;
+  index_t                       slot;
+  logic         [SlotWidth-1:0] ring_size;
+  index_t                       avail_q;
+  logic         [SlotWidth-1:0] to_end_q;
+  logic         [AddrWidth-1:0] addr_q;
+  fetch_count_t                 count_q;
+  fetch_count_t                 target_q;
+  logic         [AddrWidth-1:0] fetch_addr_q;
+  fetch_count_t                 avail_clamped;
+  fetch_count_t                 to_end_clamped;
+  fetch_count_t                 credit_clamped;
+  fetch_count_t                 count_next;
+  fetch_count_t                 target_next;
+  logic                         check_busy;
+  logic                         issue;
+
+  assign ring_mask = ~({RingIndexWidth{1'b1}} << cfg_i.dring_log2);
+  assign slot = fetch_q & ring_mask;
+  assign ring_size = SlotWidth'(1) << cfg_i.dring_log2;
+
+  always_ff @(posedge clk_i) begin
+    avail_q  <= cfg_i.dring_prod - fetch_q;
+    to_end_q <= ring_size - SlotWidth'(slot);
+    addr_q   <= cfg_i.dring_base + (AddrWidth'(slot) << DescBytesLog2);
+  end
+
+  function automatic fetch_count_t clamp(logic [RingIndexWidth-1:0] value);
+    return (value >= RingIndexWidth'(MaxFetch)) ? fetch_count_t'(MaxFetch) : fetch_count_t'(value);
+  endfunction
+
+  assign avail_clamped  = clamp(avail_q);
+  assign to_end_clamped = clamp(RingIndexWidth'(to_end_q));
+  assign credit_clamped = clamp(RingIndexWidth'(credit_q));
+
+  always_comb begin
+    target_next = avail_clamped;
+    if (to_end_clamped < target_next) target_next = to_end_clamped;
+    count_next = target_next;
+    if (credit_clamped < count_next) count_next = credit_clamped;
+  end
+
+  always_ff @(posedge clk_i) begin
+    target_q     <= target_next;
+    count_q      <= count_next;
+    fetch_addr_q <= addr_q;
+  end
+
+  // count_q lags fetch_q by two cycles, so a decision waits for it to settle after
+  // every fetch and while disabled; a late DRING_PROD or credit only makes it smaller.
+  // A fetch cut down by credits waits for the checks to empty and for half the queue,
+  // which keeps bursts long without starving a slow consumer.
+  assign issue = (state_q == FetchIdle) && cfg_i.enable && (settle_q == '0) && (count_q != '0) &&
+      ((count_q == target_q) || ((count_q >= fetch_count_t'(HalfFetch)) && !check_busy));
+
+  // beat assembly
+  logic                         beat_take;
+  logic                         beat_phase_q;
+  logic         [DataWidth-1:0] low_beat_q;
+  logic                         low_error_q;
+  logic                         desc_done;
+  logic                         fetch_end;
+  fetch_count_t                 arrived_next;
+  fetch_count_t                 missing;
+  logic                         job_pop;
+
+  assign beat_take = rd_data_valid_i && rd_data_ready_o;
+  assign desc_done = beat_take && beat_phase_q;
+  assign fetch_end = beat_take && rd_data_i.last;
+  assign arrived_next = arrived_q + fetch_count_t'(desc_done);
+  assign missing = expected_q - arrived_next;
+  assign job_pop = job_valid_o && job_ready_i;
+
+  always_ff @(posedge clk_i) begin
+    if (beat_take && !beat_phase_q) begin
+      low_beat_q  <= rd_data_i.data;
+      low_error_q <= rd_data_i.error;
+    end
+  end
+
+  // fetch control
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= FetchIdle;
+      fetch_q        <= '0;
+      cons_q         <= '0;
+      seq_q          <= '0;
+      credit_q       <= credit_t'(Depth);
+      expected_q     <= '0;
+      arrived_q      <= '0;
+      settle_q       <= 2'(SettleCycles);
+      data_ready_q   <= 1'b0;
+      rd_req_valid_q <= 1'b0;
+      beat_phase_q   <= 1'b0;
+    end else begin
+      data_ready_q <= 1'b1;
+
+      if (!cfg_i.enable || issue || fetch_end) begin
+        settle_q <= 2'(SettleCycles);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+
+      credit_q <= credit_q - (issue ? credit_t'(count_q) : '0) + credit_t'(job_pop) +
+          (fetch_end ? credit_t'(missing) : '0);
+
+      if (desc_done) begin
+        cons_q <= cons_q + 1'b1;
+        seq_q  <= seq_q + 1'b1;
+      end
+
+      if (beat_take) begin
+        beat_phase_q <= !beat_phase_q && !rd_data_i.last;
+      end
+
+      unique case (state_q)
+        FetchIdle: begin
+          if (issue) begin
+            state_q        <= FetchRequest;
+            rd_req_valid_q <= 1'b1;
+            fetch_q        <= fetch_q + RingIndexWidth'(count_q);
+            expected_q     <= count_q;
+            arrived_q      <= '0;
+          end
+        end
+        FetchRequest: begin
+          if (rd_req_ready_i) begin
+            state_q        <= FetchWait;
+            rd_req_valid_q <= 1'b0;
+          end
+        end
+        FetchWait: begin
+          arrived_q <= arrived_next;
+          // a fetch cut short by a read error leaves its tail unread, so the
+          // fetch index falls back to the consumer index and fetches it again
+          if (fetch_end) begin
+            state_q <= FetchIdle;
+            fetch_q <= cons_q + RingIndexWidth'(desc_done);
+          end
+        end
+        default: state_q <= FetchIdle;
+      endcase
+
+      if (cfg_i.dring_clear) begin
+        fetch_q <= '0;
+        cons_q  <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      rd_req_q.addr  <= fetch_addr_q;
+      rd_req_q.beats <= DmaBeatsWidth'(count_q) << 1;
+      rd_req_q.tag   <= '0;
+    end
+  end
+
+  assign rd_req_valid_o  = rd_req_valid_q;
+  assign rd_req_o        = rd_req_q;
+  assign rd_data_ready_o = data_ready_q;
+  assign dring_cons_o    = cons_q;
+
+  // checks
+  logic                       check_valid;
+  ppl_job_t                   check_job;
+  // the fill level and ready of the queue are checked by the assertions only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       fifo_ready;
+  logic     [CreditWidth-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ppl_job_queue_check u_check (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (desc_done),
+      .desc_i       (ppl_desc_t'({rd_data_i.data, low_beat_q})),
+      .fetch_error_i(low_error_q || rd_data_i.error),
+      .desc_index_i (cons_q),
+      .seq_i        (seq_q),
+      .valid_o      (check_valid),
+      .job_o        (check_job),
+      .busy_o       (check_busy)
+  );
+
+  // prefetch queue, never full on a push because every entry holds a credit
+  ppl_fifo #(
+      .T    (ppl_job_t),
+      .Depth(Depth)
+  ) u_prefetch (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(check_valid),
+      .ready_o(fifo_ready),
+      .data_i (check_job),
+      .valid_o(job_valid_o),
+      .ready_i(job_ready_i),
+      .data_o (job_o),
+      .count_o(fifo_count)
+  );
+
+  assign busy_o = (state_q != FetchIdle) || check_busy || job_valid_o;
+
+`ifndef SYNTHESIS
+  a_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(
+      rd_req_o
+  ));
+
+  a_job_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_valid_o && !job_ready_i |=> job_valid_o && $stable(
+      job_o
+  ));
+
+  a_no_push_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check_valid |-> fifo_ready);
+
+  a_credit_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= credit_t'(Depth));
+
+  a_credit_covers_fifo :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(credit_q) + int'(fifo_count) <= int'(Depth));
+
+  a_beats_only_when_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_take |-> state_q == FetchWait);
+
+  a_whole_descriptors :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_end |-> beat_phase_q);
+
+  a_own_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_take |-> rd_data_i.tag == '0);
+
+  a_fetch_bounds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue |-> count_q <= fetch_count_t'(MaxFetch) && credit_t'(count_q) <= credit_q);
+
+  a_no_wrap_in_fetch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_req_valid_o |-> rd_req_o.beats <= DmaBeatsWidth'(2 * MaxFetch) && rd_req_o.beats != '0);
+
+  a_clear_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cfg_i.dring_clear |-> state_q == FetchIdle && !cfg_i.enable);
+
+  a_no_fetch_past_prod :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue |-> RingIndexWidth'(count_q) <= cfg_i.dring_prod - fetch_q);
+`endif
 
 endmodule

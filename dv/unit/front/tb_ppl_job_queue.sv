@@ -1,0 +1,496 @@
+module tb_ppl_job_queue;
+  import ppl_pkg::*;
+
+  localparam int unsigned MaxCycles = 400_000;
+  localparam longint AddrLimit = 64'd1 << 40;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  ppl_regs_cfg_t cfg;
+  logic [15:0] dring_cons;
+  logic busy;
+  logic req_valid;
+  logic req_ready = 1'b0;
+  ppl_dma_req_t req;
+  logic data_valid = 1'b0;
+  logic data_ready;
+  ppl_dma_rdata_t data;
+  logic job_valid;
+  logic job_ready = 1'b0;
+  ppl_job_t job;
+
+  always #1 clk = !clk;
+
+  initial #0.2 rst_n = 1'b0;
+
+  ppl_job_queue dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_i          (cfg),
+      .dring_cons_o   (dring_cons),
+      .busy_o         (busy),
+      .rd_req_valid_o (req_valid),
+      .rd_req_ready_i (req_ready),
+      .rd_req_o       (req),
+      .rd_data_valid_i(data_valid),
+      .rd_data_ready_o(data_ready),
+      .rd_data_i      (data),
+      .job_valid_o    (job_valid),
+      .job_ready_i    (job_ready),
+      .job_o          (job)
+  );
+
+  int passed = 0;
+  int failed = 0;
+  int cycles = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) passed++;
+    else begin
+      failed++;
+      if (failed < 30) $display("FAIL %s at cycle %0d", what, cycles);
+    end
+  endtask
+
+  // independent descriptor checks
+  function automatic ppl_err_e expected_error(ppl_desc_t d, bit fetch_error);
+    longint n = 1;
+    longint src_last, dst_last;
+    int passes;
+    bit ofdm, precoding;
+    if (fetch_error) return ErrFetch;
+    for (int k = 0; k < d.p2; k++) n *= 2;
+    for (int k = 0; k < d.p3; k++) n *= 3;
+    for (int k = 0; k < d.p5; k++) n *= 5;
+    ofdm = d.p2 >= 7 && d.p2 <= 12 && d.p3 == 0 && d.p5 == 0;
+    precoding = d.p2 >= 2 && d.p3 >= 1 && n <= 3240;
+    if (!ofdm && !precoding) return ErrSize;
+    if (d.mode == ModeReserved) return ErrMode;
+    passes = (d.p2 + 2) / 3 + d.p3 + d.p5;
+    if (d.mode == ModeFixed) begin
+      if (d.schedule_reserved != 0) return ErrSchedule;
+      for (int p = passes; p < 8; p++) if (d.schedule[3*p+:3] != 0) return ErrSchedule;
+    end
+    if (d.src_stride == 0 || d.dst_stride == 0) return ErrStride;
+    if (d.src_addr % 16 != 0 || d.dst_addr % 16 != 0) return ErrAddress;
+    if (d.src_addr >= AddrLimit || d.dst_addr >= AddrLimit) return ErrAddress;
+    src_last = longint'(d.src_addr) + 4 * ((n - 1) * d.src_stride + 1) - 1;
+    dst_last = longint'(d.dst_addr) + 4 * ((n - 1) * d.dst_stride + 1) - 1;
+    if (src_last >= AddrLimit || dst_last >= AddrLimit) return ErrAddress;
+    if (d.p3 != 0 || d.mode != ModeDynamic || d.src_stride != 1 || d.dst_stride != 1 || d.fence)
+      return ErrNotSupported;
+    return ErrNone;
+  endfunction
+
+  function automatic longint span_bytes(ppl_desc_t d, bit dst);
+    longint n = (64'd1 << d.p2);
+    for (int k = 0; k < d.p3; k++) n *= 3;
+    for (int k = 0; k < d.p5; k++) n *= 5;
+    return 4 * ((n - 1) * (dst ? d.dst_stride : d.src_stride) + 1);
+  endfunction
+
+  function automatic ppl_desc_t random_descriptor();
+    ppl_desc_t d;
+    int kind = $urandom_range(9);
+    d = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    d.p2 = 4'($urandom_range(7, 12));
+    d.p3 = '0;
+    d.p5 = '0;
+    d.mode = ModeDynamic;
+    d.fence = 1'b0;
+    d.src_stride = 16'd1;
+    d.dst_stride = 16'd1;
+    d.src_addr = {24'd0, 40'($urandom_range(0, 32'hFFFF_FFFF)) << $urandom_range(0, 7)} & ~64'hF;
+    d.dst_addr = {24'd0, 40'($urandom_range(0, 32'hFFFF_FFFF)) << $urandom_range(0, 7)} & ~64'hF;
+    case (kind)
+      0, 1, 2: ;
+      3: begin
+        d.p2 = 4'($urandom);
+        d.p3 = 3'($urandom_range(0, 7));
+        d.p5 = 2'($urandom);
+        if ($urandom_range(1)) d.p5 = 0;
+      end
+      4: d.mode = ppl_mode_e'($urandom);
+      5: begin
+        d.mode = ModeFixed;
+        d.p3 = 3'($urandom_range(0, 3));
+        d.p2 = 4'($urandom_range(2, 12));
+        d.schedule = 28'($urandom) & ~(28'hFF_FFFF << (3 * $urandom_range(0, 8)));
+        if ($urandom_range(2) == 0) d.schedule_reserved = 4'($urandom);
+        else d.schedule_reserved = '0;
+      end
+      6: begin
+        if ($urandom_range(1)) d.src_stride = 16'($urandom_range(0, 3));
+        else d.dst_stride = 16'($urandom);
+      end
+      7: begin
+        longint span = span_bytes(d, $urandom_range(1));
+        longint edge_addr = (AddrLimit - span) & ~64'hF;
+        edge_addr += 16 * ($urandom_range(2) - 1);
+        if ($urandom_range(1)) d.src_addr = edge_addr;
+        else d.dst_addr = edge_addr;
+        if ($urandom_range(3) == 0) d.src_addr[63:40] = 24'($urandom);
+        if ($urandom_range(3) == 0) d.dst_addr[3:0] = 4'($urandom);
+      end
+      8: begin
+        d.p3 = 3'($urandom_range(1, 6));
+        d.p2 = 4'($urandom_range(2, 10));
+        d.p5 = 2'($urandom_range(0, 3));
+      end
+      default: d.fence = 1'b1;
+    endcase
+    return d;
+  endfunction
+
+  // ring contents and the software view
+  ppl_desc_t ring[int];
+  logic [15:0] posted;
+  logic [15:0] model_cons;
+  logic [7:0] model_seq;
+  int outstanding;
+  int fetches, full_fetches, end_limited, truncated, error_beats;
+  int codes_seen[16];
+
+  typedef struct {
+    ppl_job_t job;
+    bit fetch_error;
+  } expect_t;
+  expect_t expected[$];
+
+  function automatic int ring_size();
+    return 1 << cfg.dring_log2;
+  endfunction
+
+  task automatic post(int count);
+    repeat (count) begin
+      if (16'(posted - model_cons) >= 16'(ring_size())) break;
+      ring[int'(posted)%ring_size()] = random_descriptor();
+      posted++;
+    end
+    cfg.dring_prod = posted;
+  endtask
+
+  function automatic ppl_job_t decode(ppl_desc_t d, ppl_err_e error);
+    ppl_job_t j;
+    j.seq = model_seq;
+    j.desc_index = model_cons;
+    j.tag = d.tag;
+    j.p2 = d.p2;
+    j.p3 = d.p3;
+    j.p5 = d.p5;
+    j.inverse = d.inverse;
+    j.mode = d.mode;
+    j.fence = d.fence;
+    j.src_addr = d.src_addr[39:0];
+    j.dst_addr = d.dst_addr[39:0];
+    j.src_stride = d.src_stride;
+    j.dst_stride = d.dst_stride;
+    j.schedule = d.schedule;
+    j.error = error;
+    return j;
+  endfunction
+
+  // DMA read responder
+  typedef struct {
+    logic [127:0] data;
+    bit error;
+    bit last;
+    int due;
+  } beat_t;
+  beat_t beats[$];
+  int latency_min = 2;
+  int latency_max = 40;
+  int error_percent = 0;
+  int gap_percent = 30;
+  int ready_percent = 70;
+  bit low_error;
+  bit low_half;
+  logic [127:0] low_data;
+
+  task automatic serve(ppl_dma_req_t r);
+    longint base = longint'(cfg.dring_base);
+    int first_slot = int'((longint'(r.addr) - base) / 32);
+    int count = r.beats / 2;
+    int burst_start[$];
+    int stop_beat = r.beats;
+    int first_bad = -1;
+    beat_t list[$];
+    for (int b = 0; b < r.beats; b++) begin
+      beat_t x;
+      ppl_desc_t d = ring[first_slot+b/2];
+      x.data  = (b % 2 == 0) ? d[127:0] : d[255:128];
+      x.error = ($urandom_range(99) < error_percent);
+      if (x.error) begin
+        x.data = {$urandom, $urandom, $urandom, $urandom};
+        error_beats++;
+        if (first_bad < 0) first_bad = b;
+      end
+      x.last = 1'b0;
+      list.push_back(x);
+    end
+    // bursts already issued before the error was seen still deliver
+    if (first_bad >= 0) begin
+      longint a = longint'(r.addr) + 16 * first_bad;
+      int burst_end = int'((((a / 256) + 1) * 256 - longint'(r.addr)) / 16);
+      int extra = $urandom_range(0, 1) * 16;
+      stop_beat = burst_end + extra;
+      if (stop_beat > r.beats) stop_beat = r.beats;
+      if (stop_beat < r.beats) truncated++;
+    end
+    for (int b = 0; b < stop_beat; b++) begin
+      list[b].last = (b == stop_beat - 1);
+      list[b].due  = cycles + $urandom_range(latency_min, latency_max);
+      beats.push_back(list[b]);
+    end
+    check(count >= 1 && count <= 8 && r.beats % 2 == 0, "fetch of one to eight descriptors");
+    check((longint'(r.addr) - base) % 32 == 0, "fetch aligned to a slot");
+    check(first_slot + count <= ring_size(), "fetch stays inside the ring");
+    check(int'(16'(posted - model_cons)) >= outstanding_fetch_descs + count,
+          "fetch only of posted descriptors");
+    check(first_slot == int'(model_cons + 16'(outstanding_fetch_descs)) % ring_size(),
+          "fetch starts at the next index");
+    fetches++;
+    if (count == 8) full_fetches++;
+    if (first_slot + count == ring_size() && 16'(posted - model_cons) > 16'(count)) end_limited++;
+  endtask
+
+  int outstanding_fetch_descs;
+  bit beat_taken, job_taken, req_taken;
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > MaxCycles) begin
+      failed++;
+      $display("FAIL watchdog");
+      $display("%0d passed, %0d failed", passed, failed);
+      $finish;
+    end
+    beat_taken = data_valid && data_ready;
+    job_taken  = job_valid && job_ready;
+    req_taken  = req_valid && req_ready;
+    if (rst_n) begin
+      if (req_valid && !$past(req_valid))
+        check(cfg.enable || $past(cfg.enable), "fetch only while enabled");
+      if (req_taken) begin
+        serve(req);
+        outstanding += req.beats / 2;
+        outstanding_fetch_descs += req.beats / 2;
+        check(outstanding <= 8, "room reserved for every fetched descriptor");
+      end
+      if (beat_taken) begin
+        void'(beats.pop_front());
+        if (!low_half) begin
+          low_data  = data.data;
+          low_error = data.error;
+          low_half  = 1;
+        end else begin
+          automatic ppl_desc_t d = {data.data, low_data};
+          automatic bit fe = low_error || data.error;
+          expected.push_back('{decode(d, expected_error(d, fe)), fe});
+          model_cons++;
+          model_seq++;
+          outstanding_fetch_descs--;
+          low_half = 0;
+        end
+        if (data.last) begin
+          outstanding -= outstanding_fetch_descs;
+          outstanding_fetch_descs = 0;
+          check(!low_half, "whole descriptors in a fetch");
+          low_half = 0;
+        end
+      end
+      if (job_taken) begin
+        check(expected.size() != 0, "job without a descriptor");
+        if (expected.size() != 0) begin
+          automatic expect_t e = expected.pop_front();
+          codes_seen[job.error]++;
+          if (e.fetch_error) begin
+            check(
+                job.error == ErrFetch && job.seq == e.job.seq && job.desc_index == e.job.desc_index,
+                "fetch error job");
+          end else begin
+            check(job == e.job, $sformatf(
+                  "job %0d code %0d expected %0d", e.job.desc_index, job.error, e.job.error));
+          end
+        end
+        outstanding--;
+      end
+    end
+  end
+
+  // responder drive
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        data_valid = 1'b0;
+        req_ready  = 1'b0;
+        beats.delete();
+        continue;
+      end
+      req_ready = ($urandom_range(99) < ready_percent);
+      if (beat_taken || !data_valid) begin
+        data_valid = 1'b0;
+        if (beats.size() != 0 && cycles >= beats[0].due && $urandom_range(99) >= gap_percent) begin
+          data_valid = 1'b1;
+          data.data  = beats[0].data;
+          data.error = beats[0].error;
+          data.last  = beats[0].last;
+          data.tag   = '0;
+        end
+      end
+      job_ready = ($urandom_range(99) < ready_percent);
+    end
+  end
+
+  always @(negedge clk) begin
+    #0.2;
+    if (!rst_n) begin
+      check(!req_valid && !data_ready && !job_valid, "quiet in reset");
+    end else begin
+      check(dring_cons == model_cons, $sformatf(
+            "DRING_CONS %0d follows arrivals %0d", dring_cons, model_cons));
+    end
+  end
+
+  task automatic model_reset();
+    expected.delete();
+    ring.delete();
+    posted = '0;
+    model_cons = '0;
+    model_seq = '0;
+    outstanding = 0;
+    outstanding_fetch_descs = 0;
+    low_half = 0;
+  endtask
+
+  task automatic wait_drained();
+    int guard = 0;
+    while ((posted != model_cons || expected.size() != 0 || busy) && guard < 60000) begin
+      @(negedge clk);
+      guard++;
+    end
+    check(guard < 60000, "queue drains");
+  endtask
+
+  task automatic setup_ring(int log2);
+    cfg.enable = 1'b0;
+    @(negedge clk);
+    cfg.dring_log2  = 4'(log2);
+    cfg.dring_base  = {24'($urandom), 11'($urandom), 5'd0};
+    cfg.dring_prod  = '0;
+    cfg.dring_clear = 1'b1;
+    @(negedge clk);
+    cfg.dring_clear = 1'b0;
+    model_reset_indices();
+    @(negedge clk);
+    check(dring_cons == 0, "clear resets DRING_CONS");
+    cfg.enable = 1'b1;
+  endtask
+
+  function automatic void model_reset_indices();
+    posted = '0;
+    model_cons = '0;
+    ring.delete();
+  endfunction
+
+  task automatic run(int cycles_to_run, int post_percent);
+    repeat (cycles_to_run) begin
+      @(negedge clk);
+      if ($urandom_range(99) < post_percent) post($urandom_range(1, 12));
+    end
+  endtask
+
+  initial begin
+    cfg = '0;
+    cfg.dring_log2 = 4'd4;
+    model_reset();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // bursts from an empty queue
+    setup_ring(6);
+    ready_percent = 100;
+    gap_percent   = 0;
+    latency_min   = 100;
+    latency_max   = 100;
+    post(40);
+    run(600, 0);
+    wait_drained();
+    check(full_fetches >= 1 && fetches <= 7, $sformatf(
+          "40 descriptors in long bursts (%0d fetches, %0d of eight)", fetches, full_fetches));
+
+    // small rings with wrap and backpressure
+    ready_percent = 60;
+    gap_percent   = 30;
+    latency_min   = 2;
+    latency_max   = 40;
+    for (int log2 = 1; log2 <= 4; log2++) begin
+      wait_drained();
+      setup_ring(log2);
+      run(3000, 20);
+    end
+    wait_drained();
+    check(end_limited > 0, $sformatf("fetches stopped at the ring end (%0d)", end_limited));
+
+    // read errors, with and without truncated fetches
+    setup_ring(5);
+    error_percent = 8;
+    run(6000, 30);
+    error_percent = 0;
+    wait_drained();
+    check(truncated > 0, $sformatf("fetches cut short by an error (%0d)", truncated));
+
+    // enable toggling
+    setup_ring(7);
+    for (int k = 0; k < 40; k++) begin
+      run($urandom_range(10, 100), 40);
+      cfg.enable = !cfg.enable;
+    end
+    cfg.enable = 1'b1;
+    wait_drained();
+
+    // big ring, slow consumer
+    setup_ring(12);
+    ready_percent = 15;
+    error_percent = 2;
+    run(8000, 3);
+    error_percent = 0;
+    ready_percent = 70;
+    wait_drained();
+
+    // reset in the middle of traffic
+    for (int k = 0; k < 5; k++) begin
+      setup_ring($urandom_range(2, 8));
+      error_percent = 3;
+      run($urandom_range(50, 800), 50);
+      #0.5;
+      rst_n = 1'b0;
+      @(negedge clk);
+      model_reset();
+      cfg = '0;
+      cfg.dring_log2 = 4'd4;
+      @(negedge clk);
+      #0.5;
+      rst_n = 1'b1;
+      check(!busy && dring_cons == 0, "empty after reset");
+    end
+    error_percent = 0;
+    setup_ring(3);
+    run(2000, 30);
+    wait_drained();
+
+    for (int c = 0; c < 16; c++) begin
+      if (c inside {0, 1, 2, 3, 4, 5, 6, 9})
+        check(codes_seen[c] > 0, $sformatf("code %0d seen (%0d)", c, codes_seen[c]));
+    end
+    $display("fetches %0d, of eight %0d, at ring end %0d, cut short %0d, error beats %0d", fetches,
+             full_fetches, end_limited, truncated, error_beats);
+    $display("codes 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d 5:%0d 6:%0d 9:%0d", codes_seen[0], codes_seen[1],
+             codes_seen[2], codes_seen[3], codes_seen[4], codes_seen[5], codes_seen[6],
+             codes_seen[9]);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

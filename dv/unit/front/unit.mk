@@ -1,0 +1,38 @@
+FRONT_BUILD := build/front
+FRONT_SEEDS := 1 2
+FRONT_TESTS := fifo regs job_queue completion
+FRONT_RTL := \
+  rtl/ppl_pkg.sv \
+  rtl/ppl_fifo.sv \
+  rtl/ppl_regs.sv \
+  rtl/ppl_job_queue_check.sv \
+  rtl/ppl_job_queue.sv \
+  rtl/ppl_completion.sv
+FRONT_VFLAGS := --binary --timing --assert --timescale 1ns/100ps -Wno-fatal -Wno-lint \
+  --x-assign unique --x-initial unique -j 4
+
+$(FRONT_BUILD)/%/sim: dv/unit/front/tb_ppl_%.sv $(FRONT_RTL)
+	mkdir -p $(FRONT_BUILD)/$*
+	verilator $(FRONT_VFLAGS) --top-module tb_ppl_$* -Mdir $(FRONT_BUILD)/$* -o sim \
+	  $(FRONT_RTL) $< > $(FRONT_BUILD)/$*/build.log 2>&1 || (tail -n 20 $(FRONT_BUILD)/$*/build.log; exit 1)
+
+.PHONY: test-front
+test-front: $(foreach test,$(FRONT_TESTS),$(FRONT_BUILD)/$(test)/sim)
+	@status=0; passed=0; failed=0; \
+	for test in $(FRONT_TESTS); do \
+	  for seed in $(FRONT_SEEDS); do \
+	    log=$(FRONT_BUILD)/$$test/seed_$$seed.log; \
+	    $(FRONT_BUILD)/$$test/sim +verilator+seed+$$seed +verilator+rand+reset+2 \
+	      +verilator+quiet > $$log 2>&1 || status=1; \
+	    line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
+	    if [ -z "$$line" ]; then status=1; line="0 passed, 1 failed"; tail -n 5 $$log; fi; \
+	    grep '^FAIL' $$log | head -n 10; \
+	    echo "front $$test seed $$seed: $$line"; \
+	    passed=$$((passed + $${line%% passed*})); \
+	    count=$${line#*, }; failed=$$((failed + $${count%% failed})); \
+	  done; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	test $$status -eq 0 && test $$failed -eq 0
+
+UNIT_TESTS += test-front

@@ -1,0 +1,300 @@
+module ppl_job_queue_check
+  import ppl_pkg::*;
+(
+    input logic clk_i,
+    // the assertions sample the reset synchronously in disable iff, which is simulation only
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic                           valid_i,
+    // reserved descriptor bits are ignored by definition
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ppl_desc_t                      desc_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                           fetch_error_i,
+    input logic      [RingIndexWidth-1:0] desc_index_i,
+    input logic      [      SeqWidth-1:0] seq_i,
+
+    output logic     valid_o,
+    output ppl_job_t job_o,
+    output logic     busy_o
+);
+
+  localparam int unsigned SizeWidth = MaxLog2N;
+  localparam int unsigned HalfWidth = SizeWidth / 2;
+  localparam int unsigned PartialWidth = HalfWidth + StrideWidth;
+  localparam int unsigned SpanWidth = SizeWidth + StrideWidth;
+  localparam int unsigned EndWidth = AddrWidth + 1;
+  localparam int unsigned MaxPrecodingSize = 3240;
+  localparam int unsigned FactorIndexWidth = 5;
+  localparam int unsigned NumFactors = 1 << FactorIndexWidth;
+  localparam int unsigned PassShiftWidth = 3;
+  localparam int unsigned NumPassShifts = 8;
+
+  typedef logic [NumFactors-1:0][MaxLog2N-1:0] odd_table_t;
+  typedef logic [NumFactors-1:0][3:0] limit_table_t;
+
+  // 3^p3 * 5^p5 - 1 for every exponent pair, index {p3, p5}
+  function automatic odd_table_t odd_part_table();
+    odd_table_t table_value;
+    for (int p3 = 0; p3 < 8; p3++) begin
+      for (int p5 = 0; p5 < 4; p5++) begin
+        longint odd = 1;
+        for (int k = 0; k < p3; k++) odd = odd * 3;
+        for (int k = 0; k < p5; k++) odd = odd * 5;
+        table_value[p3*4+p5] = (odd <= longint'(MaxN)) ? MaxLog2N'(odd - 1) : '0;
+      end
+    end
+    return table_value;
+  endfunction
+
+  // largest p2 that keeps a precoding size within the limit, zero when none fits
+  function automatic limit_table_t p2_limit_table();
+    limit_table_t table_value;
+    for (int p3 = 0; p3 < 8; p3++) begin
+      for (int p5 = 0; p5 < 4; p5++) begin
+        longint odd = 1;
+        for (int k = 0; k < p3; k++) odd = odd * 3;
+        for (int k = 0; k < p5; k++) odd = odd * 5;
+        table_value[p3*4+p5] = '0;
+        for (int p2 = 0; p2 < 16; p2++) begin
+          if ((odd << p2) <= longint'(MaxPrecodingSize)) table_value[p3*4+p5] = 4'(p2);
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
+  localparam odd_table_t OddMinusOne = odd_part_table();
+  localparam limit_table_t P2Limit = p2_limit_table();
+
+  // stage 1: size, mode, stride and alignment
+  logic                            s1_valid_q;
+  ppl_job_t                        s1_job_q;
+  logic                            s1_fetch_bad_q;
+  logic                            s1_size_bad_q;
+  logic                            s1_mode_bad_q;
+  logic                            s1_reserved_bad_q;
+  logic                            s1_stride_bad_q;
+  logic                            s1_align_bad_q;
+  logic                            s1_high_bad_q;
+  logic                            s1_unsupported_q;
+  logic     [                 3:0] s1_passes_q;
+  logic     [       SizeWidth-1:0] s1_n_minus_one_q;
+  logic     [   NumPassShifts-1:0] s1_shift_used_q;
+
+  logic     [FactorIndexWidth-1:0] factor_index;
+  logic                            ofdm_size;
+  logic                            precoding_size;
+  logic     [                 3:0] p2_passes;
+  logic     [       SizeWidth-1:0] odd_shifted;
+  logic     [       SizeWidth-1:0] low_ones;
+  logic     [   NumPassShifts-1:0] shift_used;
+
+  assign factor_index = {desc_i.p3, desc_i.p5};
+  assign ofdm_size = (desc_i.p2 >= 4'd7) && (desc_i.p2 <= 4'(MaxLog2N)) && (desc_i.p3 == '0) &&
+      (desc_i.p5 == '0);
+  assign precoding_size = (desc_i.p2 >= 4'd2) && (desc_i.p3 != '0) &&
+      (desc_i.p2 <= P2Limit[factor_index]);
+
+  always_comb begin
+    unique case (desc_i.p2)
+      4'd0: p2_passes = 4'd0;
+      4'd1, 4'd2, 4'd3: p2_passes = 4'd1;
+      4'd4, 4'd5, 4'd6: p2_passes = 4'd2;
+      4'd7, 4'd8, 4'd9: p2_passes = 4'd3;
+      4'd10, 4'd11, 4'd12: p2_passes = 4'd4;
+      default: p2_passes = 4'd5;
+    endcase
+  end
+
+  // N - 1 = ((odd - 1) << p2) | (2^p2 - 1), so no adder is needed
+  assign odd_shifted = OddMinusOne[factor_index] << desc_i.p2;
+  assign low_ones = ~({SizeWidth{1'b1}} << desc_i.p2);
+
+  always_comb begin
+    for (int p = 0; p < NumPassShifts; p++) begin
+      shift_used[p] = (desc_i.schedule[PassShiftWidth*p+:PassShiftWidth] != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      s1_job_q.seq <= seq_i;
+      s1_job_q.desc_index <= desc_index_i;
+      s1_job_q.tag <= desc_i.tag;
+      s1_job_q.p2 <= desc_i.p2;
+      s1_job_q.p3 <= desc_i.p3;
+      s1_job_q.p5 <= desc_i.p5;
+      s1_job_q.inverse <= desc_i.inverse;
+      s1_job_q.mode <= desc_i.mode;
+      s1_job_q.fence <= desc_i.fence;
+      s1_job_q.src_addr <= desc_i.src_addr[AddrWidth-1:0];
+      s1_job_q.dst_addr <= desc_i.dst_addr[AddrWidth-1:0];
+      s1_job_q.src_stride <= desc_i.src_stride;
+      s1_job_q.dst_stride <= desc_i.dst_stride;
+      s1_job_q.schedule <= desc_i.schedule;
+      s1_job_q.error <= ErrNone;
+
+      s1_fetch_bad_q <= fetch_error_i;
+      s1_size_bad_q <= !ofdm_size && !precoding_size;
+      s1_mode_bad_q <= (desc_i.mode == ModeReserved);
+      s1_reserved_bad_q <= (desc_i.mode == ModeFixed) && (desc_i.schedule_reserved != '0);
+      s1_stride_bad_q <= (desc_i.src_stride == '0) || (desc_i.dst_stride == '0);
+      s1_align_bad_q <= (desc_i.src_addr[3:0] != '0) || (desc_i.dst_addr[3:0] != '0);
+      s1_high_bad_q <= (desc_i.src_addr[63:AddrWidth] != '0) ||
+          (desc_i.dst_addr[63:AddrWidth] != '0);
+      s1_unsupported_q <= (desc_i.p3 != '0) || (desc_i.mode != ModeDynamic) ||
+          (desc_i.src_stride != StrideWidth'(1)) || (desc_i.dst_stride != StrideWidth'(1)) ||
+          desc_i.fence;
+      s1_passes_q <= p2_passes + 4'(desc_i.p3) + 4'(desc_i.p5);
+      s1_n_minus_one_q <= odd_shifted | low_ones;
+      s1_shift_used_q <= shift_used;
+    end
+  end
+
+  // stage 2: schedule check, span partial products
+  logic                         s2_valid_q;
+  ppl_job_t                     s2_job_q;
+  ppl_err_e                     s2_error_q;
+  logic                         s2_address_bad_q;
+  logic                         s2_unsupported_q;
+  logic     [ PartialWidth-1:0] s2_src_low_q;
+  logic     [ PartialWidth-1:0] s2_src_high_q;
+  logic     [ PartialWidth-1:0] s2_dst_low_q;
+  logic     [ PartialWidth-1:0] s2_dst_high_q;
+
+  logic     [NumPassShifts-1:0] passes_mask;
+  logic                         schedule_bad;
+  ppl_err_e                     s1_error;
+
+  assign passes_mask = ~({NumPassShifts{1'b1}} << s1_passes_q);
+  assign schedule_bad = (s1_job_q.mode == ModeFixed) &&
+      (s1_reserved_bad_q || ((s1_shift_used_q & ~passes_mask) != '0));
+
+  always_comb begin
+    if (s1_fetch_bad_q) s1_error = ErrFetch;
+    else if (s1_size_bad_q) s1_error = ErrSize;
+    else if (s1_mode_bad_q) s1_error = ErrMode;
+    else if (schedule_bad) s1_error = ErrSchedule;
+    else if (s1_stride_bad_q) s1_error = ErrStride;
+    else s1_error = ErrNone;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_job_q <= s1_job_q;
+      s2_error_q <= s1_error;
+      s2_address_bad_q <= s1_align_bad_q || s1_high_bad_q;
+      s2_unsupported_q <= s1_unsupported_q;
+      s2_src_low_q <= s1_n_minus_one_q[HalfWidth-1:0] * s1_job_q.src_stride;
+      s2_src_high_q <= s1_n_minus_one_q[SizeWidth-1:HalfWidth] * s1_job_q.src_stride;
+      s2_dst_low_q <= s1_n_minus_one_q[HalfWidth-1:0] * s1_job_q.dst_stride;
+      s2_dst_high_q <= s1_n_minus_one_q[SizeWidth-1:HalfWidth] * s1_job_q.dst_stride;
+    end
+  end
+
+  // stage 3: span in samples
+  logic                     s3_valid_q;
+  ppl_job_t                 s3_job_q;
+  ppl_err_e                 s3_error_q;
+  logic                     s3_address_bad_q;
+  logic                     s3_unsupported_q;
+  logic     [SpanWidth-1:0] s3_src_span_q;
+  logic     [SpanWidth-1:0] s3_dst_span_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      s3_job_q <= s2_job_q;
+      s3_error_q <= s2_error_q;
+      s3_address_bad_q <= s2_address_bad_q;
+      s3_unsupported_q <= s2_unsupported_q;
+      s3_src_span_q <= (SpanWidth'(s2_src_high_q) << HalfWidth) + SpanWidth'(s2_src_low_q);
+      s3_dst_span_q <= (SpanWidth'(s2_dst_high_q) << HalfWidth) + SpanWidth'(s2_dst_low_q);
+    end
+  end
+
+  // stage 4: end of span, final code
+  logic                    s4_valid_q;
+  ppl_job_t                s4_job_q;
+
+  logic     [EndWidth-1:0] src_end;
+  logic     [EndWidth-1:0] dst_end;
+  logic                    span_bad;
+  ppl_err_e                final_error;
+
+  // both addresses are 16-byte aligned when this matters, so the last byte stays
+  // below 2^40 exactly when start + 4 * span does
+  assign src_end  = EndWidth'(s3_job_q.src_addr) + (EndWidth'(s3_src_span_q) << 2);
+  assign dst_end  = EndWidth'(s3_job_q.dst_addr) + (EndWidth'(s3_dst_span_q) << 2);
+  assign span_bad = src_end[AddrWidth] || dst_end[AddrWidth];
+
+  always_comb begin
+    if (s3_error_q != ErrNone) final_error = s3_error_q;
+    else if (s3_address_bad_q || span_bad) final_error = ErrAddress;
+    else if (s3_unsupported_q) final_error = ErrNotSupported;
+    else final_error = ErrNone;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_valid_q) begin
+      s4_job_q       <= s3_job_q;
+      s4_job_q.error <= final_error;
+    end
+  end
+
+  assign valid_o = s4_valid_q;
+  assign job_o   = s4_job_q;
+  assign busy_o  = s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q;
+
+`ifndef SYNTHESIS
+  a_pipeline_depth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##4 valid_o);
+
+  a_error_code_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o |-> job_o.error inside {ErrNone, ErrSize, ErrMode, ErrSchedule, ErrStride,
+      ErrAddress, ErrFetch, ErrNotSupported});
+
+  a_supported_is_ofdm :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o && job_o.error == ErrNone |-> job_o.p2 >= 4'd7 && job_o.p2 <= 4'(MaxLog2N) &&
+      job_o.p3 == '0 && job_o.p5 == '0 && job_o.mode == ModeDynamic && !job_o.fence &&
+      job_o.src_stride == StrideWidth'(1) && job_o.dst_stride == StrideWidth'(1) &&
+      job_o.src_addr[3:0] == '0 && job_o.dst_addr[3:0] == '0);
+`endif
+
+endmodule
