@@ -1,0 +1,14 @@
+DMA_BUILD := $(BUILD)/dma
+DMA_RTL := rtl/ppl_pkg.sv rtl/ppl_fifo.sv rtl/ppl_dma_split.sv rtl/ppl_dma_arbiter.sv \
+	rtl/ppl_dma_read.sv rtl/ppl_dma_write.sv rtl/ppl_dma.sv
+DMA_TB := dv/unit/dma/dma_tb_pkg.sv dv/unit/dma/dma_axi_mem.sv dv/unit/dma/dma_tb.sv
+
+.PHONY: test-dma
+test-dma:
+	@mkdir -p $(DMA_BUILD)
+	verilator --binary --timing --assert --x-initial unique -Wno-fatal -O2 -j $(JOBS) --timescale 1ns/1ps \
+		--top-module dma_tb -Mdir $(DMA_BUILD) -o dma_tb $(DMA_RTL) $(DMA_TB) > $(DMA_BUILD)/build.log 2>&1 \
+		|| { cat $(DMA_BUILD)/build.log; exit 1; }
+	$(DMA_BUILD)/dma_tb +verilator+seed+1 +verilator+rand+reset+2
+
+UNIT_TESTS += test-dma

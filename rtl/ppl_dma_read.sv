@@ -1,0 +1,353 @@
+module ppl_dma_read
+  import ppl_pkg::*;
+#(
+    parameter ppl_cfg_t Cfg = DefaultCfg,
+    parameter int unsigned NumReaders = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // AR and R channels
+    output logic    ar_valid_o,
+    input  logic    ar_ready_i,
+    output axi_ax_t ar_o,
+    input  logic    r_valid_i,
+    output logic    r_ready_o,
+    // the ID is fixed and checked only in simulation, and response bit 0 never marks an error
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  axi_r_t  r_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // clients
+    input  logic           [NumReaders-1:0] req_valid_i,
+    output logic           [NumReaders-1:0] req_ready_o,
+    input  ppl_dma_req_t   [NumReaders-1:0] req_i,
+    output logic           [NumReaders-1:0] data_valid_o,
+    input  logic           [NumReaders-1:0] data_ready_i,
+    output ppl_dma_rdata_t                  data_o,
+
+    output logic idle_o
+);
+
+  localparam int unsigned ClientWidth = (NumReaders > 1) ? $clog2(NumReaders) : 1;
+  localparam int unsigned MaxReads = Cfg.max_reads;
+  localparam int unsigned SlotWidth = (MaxReads > 1) ? $clog2(MaxReads) : 1;
+  localparam int unsigned CountWidth = $clog2(MaxReads + 1);
+  localparam int unsigned BeatShift = $clog2(DataWidth / 8);
+  localparam int unsigned BeatAddrWidth = AddrWidth - BeatShift;
+  localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(MaxReads - 1);
+  localparam logic [CountWidth-1:0] FullCount = CountWidth'(MaxReads);
+  localparam logic [3:0] CacheBufferable = 4'b0011;
+
+  typedef logic [ClientWidth-1:0] client_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic [CountWidth-1:0] count_t;
+
+  logic                                           running_q;
+
+  // transfer contexts
+  logic    [   NumReaders-1:0]                    busy_q;
+  logic    [   NumReaders-1:0][BeatAddrWidth-1:0] beat_addr_q;
+  logic    [   NumReaders-1:0][DmaBeatsWidth-1:0] beats_q;
+  logic    [   NumReaders-1:0][  DmaTagWidth-1:0] tag_q;
+
+  // next burst of each context
+  logic    [   NumReaders-1:0][              7:0] split_len;
+  logic    [   NumReaders-1:0]                    split_last;
+  logic    [   NumReaders-1:0][BeatAddrWidth-1:0] split_next_addr;
+  logic    [   NumReaders-1:0][DmaBeatsWidth-1:0] split_next_beats;
+
+  // issue
+  logic    [   NumReaders-1:0]                    issue_request;
+  logic    [   NumReaders-1:0]                    issue_grant;
+  client_t                                        issue_client;
+  logic                                           issue_enable;
+  logic                                           issue;
+  logic                                           ar_valid_q;
+  logic    [BeatAddrWidth-1:0]                    ar_beat_addr_q;
+  logic    [              7:0]                    ar_len_q;
+
+  // burst records
+  client_t                                        record_client_q  [MaxReads];
+  logic    [  DmaTagWidth-1:0]                    record_tag_q     [MaxReads];
+  logic    [     MaxReads-1:0]                    record_last_q;
+  slot_t                                          write_slot_q;
+  slot_t                                          read_slot_q;
+  count_t                                         count_q;
+  slot_t   [   NumReaders-1:0]                    newest_slot_q;
+  count_t  [   NumReaders-1:0]                    closed_q;
+  logic                                           record_valid;
+
+  // beat routing
+  client_t                                        head_client;
+  logic                                           head_last;
+  logic                                           head_open;
+  logic                                           head_newest;
+  logic                                           beat;
+  logic                                           pop;
+  logic                                           cancel_pending;
+  logic                                           cancel;
+  logic                                           mark_last;
+  logic    [   NumReaders-1:0]                    hold;
+
+  // ready outputs stay low until the first edge after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  for (genvar c = 0; c < NumReaders; c++) begin : g_split
+    ppl_dma_split u_split (
+        .beat_addr_i     (beat_addr_q[c]),
+        .beats_i         (beats_q[c]),
+        .len_o           (split_len[c]),
+        .last_o          (split_last[c]),
+        .next_beat_addr_o(split_next_addr[c]),
+        .next_beats_o    (split_next_beats[c])
+    );
+  end
+
+  // burst issue
+  assign issue_request = busy_q & ~hold;
+  assign issue_enable  = (count_q != FullCount) && (!ar_valid_q || ar_ready_i);
+  assign issue         = issue_enable && (issue_request != '0);
+
+  ppl_dma_arbiter #(
+      .NumInputs(NumReaders)
+  ) u_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(issue_request),
+      .enable_i (issue_enable),
+      .grant_o  (issue_grant),
+      .index_o  (issue_client)
+  );
+
+  // client requests
+  assign req_ready_o = running_q ? ~busy_q : '0;
+
+  for (genvar c = 0; c < NumReaders; c++) begin : g_context
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        busy_q[c] <= 1'b0;
+      end else if (req_valid_i[c] && req_ready_o[c]) begin
+        busy_q[c] <= 1'b1;
+      end else if (issue && issue_grant[c] && split_last[c]) begin
+        busy_q[c] <= 1'b0;
+      end else if (cancel && (head_client == client_t'(c))) begin
+        busy_q[c] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (req_valid_i[c] && req_ready_o[c]) begin
+        beat_addr_q[c] <= req_i[c].addr[AddrWidth-1:BeatShift];
+        beats_q[c]     <= req_i[c].beats;
+        tag_q[c]       <= req_i[c].tag;
+      end else if (issue && issue_grant[c]) begin
+        beat_addr_q[c] <= split_next_addr[c];
+        beats_q[c]     <= split_next_beats[c];
+      end
+    end
+  end
+
+  // address channel
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+    end else if (issue) begin
+      ar_valid_q <= 1'b1;
+    end else if (ar_ready_i) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      ar_beat_addr_q <= beat_addr_q[issue_client];
+      ar_len_q       <= split_len[issue_client];
+    end
+  end
+
+  always_comb begin
+    ar_o       = '0;
+    ar_o.id    = IdWidth'(Cfg.read_id);
+    ar_o.addr  = {ar_beat_addr_q, BeatShift'(0)};
+    ar_o.len   = ar_len_q;
+    ar_o.size  = BeatSize;
+    ar_o.burst = BurstIncr;
+    ar_o.cache = CacheBufferable;
+  end
+
+  assign ar_valid_o = ar_valid_q;
+
+  // record queue
+  assign record_valid = (count_q != '0);
+  assign head_client  = record_client_q[read_slot_q];
+  assign head_last    = record_last_q[read_slot_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_slot_q <= '0;
+      read_slot_q  <= '0;
+      count_q      <= '0;
+    end else begin
+      if (issue) begin
+        write_slot_q <= (write_slot_q == LastSlot) ? '0 : write_slot_q + 1'b1;
+      end
+      if (pop) begin
+        read_slot_q <= (read_slot_q == LastSlot) ? '0 : read_slot_q + 1'b1;
+      end
+      if (issue && !pop) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop && !issue) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      record_client_q[write_slot_q] <= issue_client;
+      record_tag_q[write_slot_q]    <= tag_q[issue_client];
+    end
+  end
+
+  // A cancelled transfer ends on its newest issued burst, which may already sit behind the
+  // head. Its record is flagged last here, and the issue of that client is held while the
+  // error beat waits so that no newer burst can slip in.
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      record_last_q[write_slot_q] <= split_last[issue_client];
+    end
+    if (mark_last) begin
+      record_last_q[newest_slot_q[head_client]] <= 1'b1;
+    end
+  end
+
+  // open and closed transfers per client
+  for (genvar c = 0; c < NumReaders; c++) begin : g_tracking
+    logic closing;
+    logic closed;
+
+    assign closing = (issue && issue_grant[c] && split_last[c])
+        || (mark_last && (head_client == client_t'(c)));
+    assign closed = pop && head_last && (head_client == client_t'(c));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        newest_slot_q[c] <= '0;
+        closed_q[c]      <= '0;
+      end else begin
+        if (issue && issue_grant[c]) begin
+          newest_slot_q[c] <= write_slot_q;
+        end
+        if (closing && !closed) begin
+          closed_q[c] <= closed_q[c] + 1'b1;
+        end else if (closed && !closing) begin
+          closed_q[c] <= closed_q[c] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // beat routing and cancellation
+  assign head_open = busy_q[head_client] && (closed_q[head_client] == '0);
+  assign head_newest = (newest_slot_q[head_client] == read_slot_q);
+  assign cancel_pending = r_valid_i && record_valid && r_i.resp[1] && head_open;
+
+  assign r_ready_o = record_valid && data_ready_i[head_client];
+  assign beat = r_valid_i && r_ready_o;
+  assign pop = beat && r_i.last;
+  assign cancel = cancel_pending && beat;
+  assign mark_last = cancel && !(head_newest && r_i.last);
+
+  always_comb begin
+    data_valid_o = '0;
+    hold = '0;
+    data_valid_o[head_client] = r_valid_i && record_valid;
+    hold[head_client] = cancel_pending;
+  end
+
+  always_comb begin
+    data_o       = '0;
+    data_o.data  = r_i.data;
+    data_o.error = r_i.resp[1];
+    data_o.last  = r_i.last && (head_last || (cancel_pending && head_newest));
+    data_o.tag   = record_tag_q[read_slot_q];
+  end
+
+  assign idle_o = (busy_q == '0) && !record_valid;
+
+`ifndef SYNTHESIS
+  for (genvar c = 0; c < NumReaders; c++) begin : g_client_checks
+    a_request_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_valid_i[c] && !req_ready_o[c] |=> req_valid_i[c] && $stable(
+        req_i[c]
+    ));
+
+    a_request_not_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_valid_i[c] && req_ready_o[c] |-> req_i[c].beats != '0);
+
+    a_request_aligned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_valid_i[c] && req_ready_o[c] |-> req_i[c].addr[BeatShift-1:0] == '0);
+
+    a_data_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        data_valid_o[c] && !data_ready_i[c] |=> data_valid_o[c] && $stable(
+        data_o
+    ));
+
+    a_closed_in_queue :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) closed_q[c] <= count_q);
+
+    a_no_issue_while_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) hold[c] |-> !issue_grant[c] || !issue);
+  end
+
+  a_ar_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_o
+  ));
+
+  a_ar_in_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ar_valid_o |-> (ar_o.len[7:4] == '0) && ({1'b0, ar_o.addr[7:4]} + {1'b0, ar_o.len[3:0]} <= 5'd15));
+
+  a_r_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_valid_i && !r_ready_o |=> r_valid_i && $stable(
+      r_i
+  ));
+
+  a_r_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_i |-> record_valid);
+
+  a_r_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      r_valid_i |-> r_i.id == IdWidth'(Cfg.read_id));
+
+  a_records_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= FullCount);
+
+  a_record_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> count_q != FullCount);
+
+  a_record_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0);
+
+  a_ar_has_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_valid_o |-> record_valid);
+
+  a_data_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(data_valid_o));
+`endif
+
+endmodule

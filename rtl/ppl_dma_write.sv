@@ -1,0 +1,384 @@
+module ppl_dma_write
+  import ppl_pkg::*;
+#(
+    parameter ppl_cfg_t Cfg = DefaultCfg,
+    parameter int unsigned NumWriters = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // AW, W and B channels
+    output logic    aw_valid_o,
+    input  logic    aw_ready_i,
+    output axi_ax_t aw_o,
+    output logic    w_valid_o,
+    input  logic    w_ready_i,
+    output axi_w_t  w_o,
+    input  logic    b_valid_i,
+    output logic    b_ready_o,
+    // the ID is fixed and checked only in simulation, and response bit 0 never marks an error
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  axi_b_t  b_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // clients
+    input  logic           [NumWriters-1:0] req_valid_i,
+    output logic           [NumWriters-1:0] req_ready_o,
+    input  ppl_dma_req_t   [NumWriters-1:0] req_i,
+    input  logic           [NumWriters-1:0] data_valid_i,
+    output logic           [NumWriters-1:0] data_ready_o,
+    input  ppl_dma_wdata_t [NumWriters-1:0] data_i,
+    output logic           [NumWriters-1:0] done_valid_o,
+    output ppl_dma_done_t                   done_o,
+
+    output logic idle_o
+);
+
+  localparam int unsigned ClientWidth = (NumWriters > 1) ? $clog2(NumWriters) : 1;
+  localparam int unsigned MaxWrites = Cfg.max_writes;
+  localparam int unsigned BeatShift = $clog2(DataWidth / 8);
+  localparam int unsigned BeatAddrWidth = AddrWidth - BeatShift;
+  localparam int unsigned BurstLenWidth = $clog2(MaxBurstBeats);
+  localparam logic [3:0] CacheBufferable = 4'b0011;
+
+  typedef logic [ClientWidth-1:0] client_t;
+
+  typedef struct packed {
+    logic [BurstLenWidth-1:0] len;
+    logic                     last;
+  } burst_t;
+
+  typedef struct packed {
+    client_t                client;
+    logic [DmaTagWidth-1:0] tag;
+    logic                   last;
+  } record_t;
+
+  logic                              running_q;
+
+  // transfer context
+  logic                              busy_q;
+  logic                              split_busy_q;
+  client_t                           client_q;
+  logic          [  DmaTagWidth-1:0] tag_q;
+  logic          [BeatAddrWidth-1:0] beat_addr_q;
+  logic          [DmaBeatsWidth-1:0] beats_q;
+  logic          [   NumWriters-1:0] accept_grant;
+  client_t                           accept_client;
+  logic                              accept_enable;
+  logic                              accept;
+
+  // next burst
+  logic          [              7:0] split_len;
+  logic                              split_last;
+  logic          [BeatAddrWidth-1:0] split_next_addr;
+  logic          [DmaBeatsWidth-1:0] split_next_beats;
+
+  // address channel
+  logic                              issue;
+  logic                              aw_valid_q;
+  logic          [BeatAddrWidth-1:0] aw_beat_addr_q;
+  logic          [              7:0] aw_len_q;
+
+  // data channel
+  burst_t                            burst_in;
+  burst_t                            burst_head;
+  logic                              burst_ready;
+  logic                              burst_valid;
+  logic                              burst_pop;
+  logic          [BurstLenWidth-1:0] w_beat_q;
+  logic                              w_beat;
+  logic                              transfer_end;
+
+  // response channel
+  record_t                           record_in;
+  record_t                           record_head;
+  logic                              record_ready;
+  logic                              record_valid;
+  logic                              b_beat;
+  logic                              b_error;
+  logic                              error_q;
+  logic          [   NumWriters-1:0] done_valid_q;
+  ppl_dma_done_t                     done_q;
+
+  // ready outputs stay low until the first edge after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // transfer selection
+  assign accept_enable = running_q && !busy_q;
+  assign accept = accept_enable && (req_valid_i != '0);
+  assign req_ready_o = accept_enable ? accept_grant : '0;
+
+  ppl_dma_arbiter #(
+      .NumInputs(NumWriters)
+  ) u_arbiter (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(req_valid_i),
+      .enable_i (accept_enable),
+      .grant_o  (accept_grant),
+      .index_o  (accept_client)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q       <= 1'b0;
+      split_busy_q <= 1'b0;
+      client_q     <= '0;
+    end else begin
+      if (accept) begin
+        busy_q   <= 1'b1;
+        client_q <= accept_client;
+      end else if (transfer_end) begin
+        busy_q <= 1'b0;
+      end
+      if (accept) begin
+        split_busy_q <= 1'b1;
+      end else if (issue && split_last) begin
+        split_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      tag_q       <= req_i[accept_client].tag;
+      beat_addr_q <= req_i[accept_client].addr[AddrWidth-1:BeatShift];
+      beats_q     <= req_i[accept_client].beats;
+    end else if (issue) begin
+      beat_addr_q <= split_next_addr;
+      beats_q     <= split_next_beats;
+    end
+  end
+
+  ppl_dma_split u_split (
+      .beat_addr_i     (beat_addr_q),
+      .beats_i         (beats_q),
+      .len_o           (split_len),
+      .last_o          (split_last),
+      .next_beat_addr_o(split_next_addr),
+      .next_beats_o    (split_next_beats)
+  );
+
+  // burst issue
+  assign issue = split_busy_q && (!aw_valid_q || aw_ready_i) && burst_ready && record_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+    end else if (issue) begin
+      aw_valid_q <= 1'b1;
+    end else if (aw_ready_i) begin
+      aw_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      aw_beat_addr_q <= beat_addr_q;
+      aw_len_q       <= split_len;
+    end
+  end
+
+  always_comb begin
+    aw_o       = '0;
+    aw_o.id    = IdWidth'(Cfg.write_id);
+    aw_o.addr  = {aw_beat_addr_q, BeatShift'(0)};
+    aw_o.len   = aw_len_q;
+    aw_o.size  = BeatSize;
+    aw_o.burst = BurstIncr;
+    aw_o.cache = CacheBufferable;
+  end
+
+  assign aw_valid_o = aw_valid_q;
+
+  // Both queues are written when the AW register is loaded, so a W beat can follow at the
+  // earliest one cycle later, while its AW is already presented.
+  assign burst_in.len = split_len[BurstLenWidth-1:0];
+  assign burst_in.last = split_last;
+
+  ppl_fifo #(
+      .T    (burst_t),
+      .Depth(MaxWrites)
+  ) u_burst_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(issue),
+      .ready_o(burst_ready),
+      .data_i (burst_in),
+      .valid_o(burst_valid),
+      .ready_i(burst_pop),
+      .data_o (burst_head),
+      // fill level not needed, the ready output bounds the queue
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign record_in.client = client_q;
+  assign record_in.tag = tag_q;
+  assign record_in.last = split_last;
+
+  ppl_fifo #(
+      .T    (record_t),
+      .Depth(MaxWrites)
+  ) u_record_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(issue),
+      .ready_o(record_ready),
+      .data_i (record_in),
+      .valid_o(record_valid),
+      .ready_i(b_beat),
+      .data_o (record_head),
+      // fill level not needed, the ready output bounds the queue
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // write data
+  assign w_valid_o = burst_valid && data_valid_i[client_q];
+  assign w_beat = w_valid_o && w_ready_i;
+  assign burst_pop = w_beat && w_o.last;
+  assign transfer_end = burst_pop && burst_head.last;
+
+  always_comb begin
+    w_o      = '0;
+    w_o.data = data_i[client_q].data;
+    w_o.strb = data_i[client_q].strb;
+    w_o.last = (w_beat_q == burst_head.len);
+  end
+
+  always_comb begin
+    data_ready_o = '0;
+    data_ready_o[client_q] = burst_valid && w_ready_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_beat_q <= '0;
+    end else if (burst_pop) begin
+      w_beat_q <= '0;
+    end else if (w_beat) begin
+      w_beat_q <= w_beat_q + 1'b1;
+    end
+  end
+
+  // write responses
+  assign b_ready_o = record_valid;
+  assign b_beat = b_valid_i && b_ready_o;
+  assign b_error = b_i.resp[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q      <= 1'b0;
+      done_valid_q <= '0;
+    end else begin
+      done_valid_q <= '0;
+      if (b_beat) begin
+        if (record_head.last) begin
+          error_q <= 1'b0;
+          done_valid_q[record_head.client] <= 1'b1;
+        end else begin
+          error_q <= error_q || b_error;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_beat && record_head.last) begin
+      done_q.error <= error_q || b_error;
+      done_q.tag   <= record_head.tag;
+    end
+  end
+
+  assign done_valid_o = done_valid_q;
+  assign done_o = done_q;
+  assign idle_o = !busy_q && !record_valid && (done_valid_q == '0);
+
+`ifndef SYNTHESIS
+  for (genvar c = 0; c < NumWriters; c++) begin : g_client_checks
+    a_request_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_valid_i[c] && !req_ready_o[c] |=> req_valid_i[c] && $stable(
+        req_i[c]
+    ));
+
+    a_request_not_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_valid_i[c] && req_ready_o[c] |-> req_i[c].beats != '0);
+
+    a_request_aligned :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        req_valid_i[c] && req_ready_o[c] |-> req_i[c].addr[BeatShift-1:0] == '0);
+
+    a_data_held :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        data_valid_i[c] && !data_ready_o[c] |=> data_valid_i[c] && $stable(
+        data_i[c]
+    ));
+  end
+
+  a_aw_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_valid_o && !aw_ready_i |=> aw_valid_o && $stable(
+      aw_o
+  ));
+
+  a_w_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_valid_o && !w_ready_i |=> w_valid_o && $stable(
+      w_o
+  ));
+
+  a_aw_in_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aw_valid_o |-> (aw_o.len[7:4] == '0) && ({1'b0, aw_o.addr[7:4]} + {1'b0, aw_o.len[3:0]} <= 5'd15));
+
+  a_client_last_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_beat |-> data_i[client_q].last == (w_o.last && burst_head.last));
+
+  a_w_after_aw :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_o |-> busy_q && record_valid);
+
+  a_b_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> record_valid);
+
+  a_b_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_valid_i |-> b_i.id == IdWidth'(Cfg.write_id));
+
+  a_b_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_valid_i && !b_ready_o |=> b_valid_i && $stable(
+      b_i
+  ));
+
+  a_issue_has_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> burst_ready && record_ready);
+
+  a_accept_when_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !busy_q && !split_busy_q);
+
+  a_split_within_transfer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) split_busy_q |-> busy_q);
+
+  a_data_ready_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(data_ready_o));
+
+  a_done_onehot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(done_valid_o));
+`endif
+
+endmodule
