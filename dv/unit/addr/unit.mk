@@ -1,0 +1,26 @@
+ADDR_BUILD := build/addr
+ADDR_SEEDS := 1 2
+ADDR_SOURCES := \
+  rtl/ppl_pkg.sv \
+  rtl/ppl_plan.sv \
+  rtl/ppl_digit_reverse.sv \
+  rtl/ppl_bank_map.sv \
+  rtl/ppl_addr_gen.sv \
+  dv/unit/addr/tb_addr.sv
+
+.PHONY: test-addr
+test-addr:
+	mkdir -p $(ADDR_BUILD)
+	verilator --binary --timing --assert -Wno-WIDTH -Mdir $(ADDR_BUILD)/obj \
+	  --top-module tb_addr -o tb_addr $(ADDR_SOURCES) > $(ADDR_BUILD)/build.log
+	for seed in $(ADDR_SEEDS); do \
+	  log=$(ADDR_BUILD)/tb_addr_$$seed.log; \
+	  $(ADDR_BUILD)/obj/tb_addr +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    +verilator+quiet > $$log 2>&1; \
+	  status=$$?; \
+	  cat $$log; \
+	  test $$status -eq 0 || exit 1; \
+	  tail -n 1 $$log | grep -Eq '^[0-9]+ passed, 0 failed$$' || exit 1; \
+	done
+
+UNIT_TESTS += test-addr
