@@ -1,19 +1,28 @@
 module ppl_drain
   import ppl_pkg::*;
 #(
+    // nothing in the configuration sizes the drain
+    /* verilator lint_off UNUSEDPARAM */
     parameter ppl_cfg_t Cfg = DefaultCfg
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic          clk_i,
+    // the assertions sample the reset synchronously in disable iff, which is simulation only
+    /* verilator lint_off SYNCASYNCNET */
     input  logic          rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
     input  logic          computed_valid_i,
     output logic          computed_ready_o,
     input  ppl_computed_t computed_i,
 
     // buffers
-    output ppl_port_t              read_o,
-    input  ppl_rdata_t             rdata_i,
-    output logic                   release_valid_o,
-    output logic [BufferWidth-1:0] release_buffer_o,
+    output ppl_port_t                    read_o,
+    // only lanes 0 to 3 are read, the other lanes of the read data stay unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ppl_rdata_t                   rdata_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                         release_valid_o,
+    output logic       [BufferWidth-1:0] release_buffer_o,
 
     // sample writes
     output logic           wr_req_valid_o,
@@ -30,5 +39,416 @@ module ppl_drain
 
     output logic busy_o
 );
+
+  // the fifo covers the credit loop: pop, read issue, pool latency and the four conversion stages
+  localparam int unsigned FifoDepth = 16;
+  localparam int unsigned CreditWidth = $clog2(FifoDepth + 1);
+  localparam int unsigned BeatWidth = IndexWidth - $clog2(BeatSamples);
+  localparam int unsigned LaneShift = $clog2(BeatSamples);
+  localparam int unsigned SatEventWidth = $clog2(2 * BeatSamples + 1);
+  localparam int unsigned OutShiftLsb = 24;
+  localparam int unsigned OutShiftWidth = 4;
+
+  typedef enum logic [1:0] {
+    StateIdle,
+    StateShift,
+    StateRun,
+    StateDone
+  } state_e;
+
+  state_e state_q;
+  // the job is held whole, and synthesis trims the fields the drain never reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  ppl_computed_t job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [DmaBeatsWidth-1:0] beats;
+  logic signed [ShiftWidth-1:0] shift_q;
+  logic signed [ExpWidth-1:0] exponent_q;
+  logic [BeatWidth-1:0] last_beat_q;
+
+  // job intake
+  assign computed_ready_o = (state_q == StateIdle);
+
+  always_ff @(posedge clk_i) begin
+    if (computed_valid_i && computed_ready_o) begin
+      job_q <= computed_i;
+    end
+  end
+
+  assign beats = DmaBeatsWidth'(1) << (job_q.plan.n_log2 - 4'(LaneShift));
+
+  // output shift from the range of the final words
+  logic start_q;
+  logic range_shift_valid;
+  logic signed [ShiftWidth-1:0] range_shift;
+  logic signed [ShiftWidth-1:0] shift;
+  logic setup_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= 1'b0;
+    end else begin
+      start_q <= computed_valid_i && computed_ready_o;
+    end
+  end
+
+  ppl_bfp_out_shift u_out_shift (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (start_q),
+      .range_i  (job_q.range),
+      .inverse_i(job_q.job.inverse),
+      .valid_o  (range_shift_valid),
+      .shift_o  (range_shift)
+  );
+
+  always_comb begin
+    unique case (job_q.job.mode)
+      ModeFixed: shift = ShiftWidth'(job_q.job.schedule[OutShiftLsb+:OutShiftWidth]);
+      ModeUnscaled: shift = '0;
+      default: shift = range_shift;
+    endcase
+  end
+
+  assign setup_done = (state_q == StateShift) && range_shift_valid;
+
+  always_ff @(posedge clk_i) begin
+    if (setup_done) begin
+      shift_q     <= shift;
+      last_beat_q <= BeatWidth'(beats - 1'b1);
+    end
+    if (state_q == StateRun) begin
+      exponent_q <= job_q.exponent + ExpWidth'(shift_q);
+    end
+  end
+
+  // control state
+  logic request_pending_q;
+  logic request_sent_q;
+  logic reading_q;
+  logic [BeatWidth-1:0] read_beat_q;
+  logic [CreditWidth-1:0] credit_q;
+  logic read_issue;
+  logic read_final;
+  logic write_final;
+  logic pop;
+  logic stats_done;
+  logic sat_done_q;
+
+  assign read_issue = reading_q && (credit_q != '0);
+  assign read_final = read_issue && (read_beat_q == last_beat_q);
+  assign pop = wr_data_valid_o && wr_data_ready_i;
+  assign write_final = pop && wr_data_o.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q           <= StateIdle;
+      request_pending_q <= 1'b0;
+      request_sent_q    <= 1'b0;
+      reading_q         <= 1'b0;
+      read_beat_q       <= '0;
+    end else begin
+      unique case (state_q)
+        StateIdle: begin
+          if (computed_valid_i) begin
+            state_q <= StateShift;
+          end
+        end
+        StateShift: begin
+          if (range_shift_valid) begin
+            state_q           <= StateRun;
+            request_pending_q <= 1'b1;
+            reading_q         <= 1'b1;
+            read_beat_q       <= '0;
+          end
+        end
+        StateRun: begin
+          if (write_final) begin
+            request_sent_q <= 1'b0;
+          end
+          if (!request_pending_q && !request_sent_q && !reading_q && stats_done) begin
+            state_q <= StateDone;
+          end
+        end
+        StateDone: begin
+          if (result_ready_i) begin
+            state_q <= StateIdle;
+          end
+        end
+        default: state_q <= StateIdle;
+      endcase
+
+      if (wr_req_valid_o && wr_req_ready_i) begin
+        request_pending_q <= 1'b0;
+        request_sent_q    <= 1'b1;
+      end
+
+      if (read_issue) begin
+        read_beat_q <= read_beat_q + 1'b1;
+        if (read_final) begin
+          reading_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // credits count free fifo entries not yet promised to a read in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= CreditWidth'(FifoDepth);
+    end else if (read_issue && !pop) begin
+      credit_q <= credit_q - 1'b1;
+    end else if (pop && !read_issue) begin
+      credit_q <= credit_q + 1'b1;
+    end
+  end
+
+  // write request
+  assign wr_req_valid_o = request_pending_q;
+
+  always_comb begin
+    wr_req_o.addr  = job_q.job.dst_addr;
+    wr_req_o.beats = beats;
+    wr_req_o.tag   = DmaTagWidth'(job_q.job.seq);
+  end
+
+  // buffer reads, four consecutive samples a cycle
+  logic read_valid_q;
+  logic read_last_q;
+  logic [BeatSamples-1:0][BankWidth-1:0] read_bank_q;
+  logic [BeatSamples-1:0][OffsetWidth-1:0] read_offset_q;
+  logic [BeatSamples-1:0][BankWidth-1:0] read_bank;
+  logic [BeatSamples-1:0][OffsetWidth-1:0] read_offset;
+
+  for (genvar j = 0; j < BeatSamples; j++) begin : g_map
+    ppl_bank_map u_bank_map (
+        .plan_i  (job_q.plan),
+        .index_i ({read_beat_q, LaneShift'(j)}),
+        .bank_o  (read_bank[j]),
+        .offset_o(read_offset[j])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      read_last_q  <= 1'b0;
+    end else begin
+      read_valid_q <= read_issue;
+      read_last_q  <= read_final;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_issue) begin
+      read_bank_q   <= read_bank;
+      read_offset_q <= read_offset;
+    end
+  end
+
+  always_comb begin
+    read_o = '0;
+    read_o.buffer = job_q.buffer;
+    for (int j = 0; j < BeatSamples; j++) begin
+      read_o.lanes[j].valid  = read_valid_q;
+      read_o.lanes[j].bank   = read_bank_q[j];
+      read_o.lanes[j].offset = read_offset_q[j];
+    end
+  end
+
+  // track the pool latency to find the last read word
+  logic [PoolReadLatency-1:0] return_valid_q;
+  logic [PoolReadLatency-1:0] return_last_q;
+  logic beat_valid;
+  logic beat_last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      return_valid_q <= '0;
+      return_last_q  <= '0;
+    end else begin
+      return_valid_q <= {return_valid_q[PoolReadLatency-2:0], read_valid_q};
+      return_last_q  <= {return_last_q[PoolReadLatency-2:0], read_last_q};
+    end
+  end
+
+  assign beat_valid = return_valid_q[PoolReadLatency-1];
+  assign beat_last  = return_last_q[PoolReadLatency-1];
+
+  // the buffer goes back one cycle after the last word has left the pool
+  logic release_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= 1'b0;
+    end else begin
+      release_q <= beat_valid && beat_last;
+    end
+  end
+
+  assign release_valid_o  = release_q;
+  assign release_buffer_o = job_q.buffer;
+
+  // output conversion
+  logic convert_valid;
+  logic convert_last;
+  ppl_sample_t [BeatSamples-1:0] convert_samples;
+  logic [2*BeatSamples-1:0] convert_sat;
+
+  ppl_drain_convert u_convert (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .valid_i  (beat_valid),
+      .last_i   (beat_last),
+      .inverse_i(job_q.job.inverse),
+      .shift_i  (shift_q),
+      .words_i  (rdata_i.data[BeatSamples-1:0]),
+      .valid_o  (convert_valid),
+      .last_o   (convert_last),
+      .samples_o(convert_samples),
+      .sat_o    (convert_sat)
+  );
+
+  // output fifo
+  ppl_dma_wdata_t fifo_in;
+  logic fifo_valid;
+  // the fill level and ready are read by the assertions only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic fifo_ready;
+  logic [CreditWidth-1:0] fifo_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign fifo_in = '{data: convert_samples, strb: '1, last: convert_last};
+
+  ppl_fifo #(
+      .T    (ppl_dma_wdata_t),
+      .Depth(FifoDepth)
+  ) u_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(convert_valid),
+      .ready_o(fifo_ready),
+      .data_i (fifo_in),
+      .valid_o(fifo_valid),
+      .ready_i(wr_data_ready_i && request_sent_q),
+      .data_o (wr_data_o),
+      .count_o(fifo_count)
+  );
+
+  assign wr_data_valid_o = fifo_valid && request_sent_q;
+
+  // saturation events, held at the counter's maximum
+  logic sat_valid_q;
+  logic sat_last_q;
+  logic [SatEventWidth-1:0] sat_events_q;
+  logic [SatWidth-1:0] sat_count_q;
+  logic [SatWidth:0] sat_sum;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_valid_q <= 1'b0;
+      sat_last_q  <= 1'b0;
+    end else begin
+      sat_valid_q <= convert_valid;
+      sat_last_q  <= convert_valid && convert_last;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (convert_valid) begin
+      sat_events_q <= SatEventWidth'($countones(convert_sat));
+    end
+  end
+
+  assign sat_sum = (SatWidth + 1)'(sat_count_q) + (SatWidth + 1)'(sat_events_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_count_q <= '0;
+      sat_done_q  <= 1'b0;
+    end else if (setup_done) begin
+      sat_count_q <= job_q.sat_count;
+      sat_done_q  <= 1'b0;
+    end else if (sat_valid_q) begin
+      sat_count_q <= sat_sum[SatWidth] ? '1 : sat_sum[SatWidth-1:0];
+      if (sat_last_q) begin
+        sat_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // peak magnitude of the output
+  logic peak_done;
+  logic [MagWidth-1:0] peak;
+
+  ppl_drain_peak u_peak (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (setup_done),
+      .valid_i  (convert_valid),
+      .last_i   (convert_last),
+      .samples_i(convert_samples),
+      .done_o   (peak_done),
+      .peak_o   (peak)
+  );
+
+  assign stats_done = sat_done_q && peak_done;
+
+  // result
+  assign result_valid_o = (state_q == StateDone);
+
+  always_comb begin
+    result_o            = '0;
+    result_o.seq        = job_q.job.seq;
+    result_o.desc_index = job_q.job.desc_index;
+    result_o.tag        = job_q.job.tag;
+    result_o.error      = ErrNone;
+    result_o.exponent   = exponent_q;
+    result_o.peak       = peak;
+    result_o.sat_count  = sat_count_q;
+  end
+
+  assign busy_o = (state_q != StateIdle);
+
+`ifndef SYNTHESIS
+  // handshakes
+  a_computed_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      computed_valid_i && !computed_ready_o |=> computed_valid_i && $stable(
+      computed_i
+  ));
+  a_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(
+      wr_req_o
+  ));
+  a_data_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_data_valid_o && !wr_data_ready_i |=> wr_data_valid_o && $stable(
+      wr_data_o
+  ));
+  a_result_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_valid_o && !result_ready_i |=> result_valid_o && $stable(
+      result_o
+  ));
+
+  // fifo and credits
+  a_fifo_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) convert_valid |-> fifo_ready);
+  a_credit_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditWidth'(FifoDepth));
+
+  // read data returns when expected
+  a_read_return :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rdata_i.valid[BeatSamples-1:0] == {BeatSamples{beat_valid}});
+
+  // the job finishes with every credit back
+  a_credits_back :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_valid_o |-> credit_q == CreditWidth'(FifoDepth) && fifo_count == '0);
+`endif
 
 endmodule

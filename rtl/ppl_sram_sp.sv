@@ -11,4 +11,67 @@ module ppl_sram_sp #(
     output logic [    Width-1:0] rdata_o
 );
 
+`ifdef SYNTHESIS
+
+  // 512 x 40 is built from two fakeram7_256x32 stacked by depth for bits 31:0 and one
+  // fakeram_512x8 for bits 39:32. No macro has a write mask, so every write covers the
+  // whole word.
+  localparam int unsigned LowWidth = 32;
+  localparam int unsigned HighWidth = 8;
+  localparam int unsigned LowDepth = 256;
+  localparam int unsigned LowAddrWidth = 8;
+
+  logic [LowWidth-1:0] low_rdata[2];
+  logic [HighWidth-1:0] high_rdata;
+  logic half_q;
+
+  for (genvar h = 0; h < 2; h++) begin : g_low
+    fakeram7_256x32 u_low (
+        .clk    (clk_i),
+        .ce_in  (req_i && (addr_i[AddrWidth-1] == 1'(h))),
+        .we_in  (we_i),
+        .addr_in(addr_i[LowAddrWidth-1:0]),
+        .wd_in  (wdata_i[LowWidth-1:0]),
+        .rd_out (low_rdata[h])
+    );
+  end
+
+  fakeram_512x8 u_high (
+      .clk    (clk_i),
+      .ce_in  (req_i),
+      .we_in  (we_i),
+      .addr_in(addr_i),
+      .wd_in  (wdata_i[Width-1:LowWidth]),
+      .rd_out (high_rdata)
+  );
+
+  // read half select
+  always_ff @(posedge clk_i) begin
+    if (req_i && !we_i) begin
+      half_q <= addr_i[AddrWidth-1];
+    end
+  end
+
+  assign rdata_o = {high_rdata, low_rdata[half_q]};
+
+  if (Depth != 2 * LowDepth || Width != LowWidth + HighWidth) begin : g_bad_shape
+    $error("ppl_sram_sp maps only 512 x 40 onto macros");
+  end
+
+`else
+
+  logic [Width-1:0] mem_q[Depth];
+
+  always_ff @(posedge clk_i) begin
+    if (req_i) begin
+      if (we_i) begin
+        mem_q[addr_i] <= wdata_i;
+      end else begin
+        rdata_o <= mem_q[addr_i];
+      end
+    end
+  end
+
+`endif
+
 endmodule

@@ -1,0 +1,672 @@
+`timescale 1ns / 1ps
+
+module tb_load;
+
+  import ppl_pkg::*;
+  import buffers_ref_pkg::*;
+
+  localparam int WatchdogCycles = 400000;
+  localparam int BurstBeats = 16;
+
+  typedef struct {
+    int id;
+    int log2n;
+    bit inverse;
+    ppl_err_e error;
+    int error_beat;
+    int extra_bursts;
+    logic [AddrWidth-1:0] src_addr;
+    ppl_sample_t samples[];
+    int buffer;
+    bit released;
+    bit presented;
+  } job_t;
+
+  typedef struct {
+    int id;
+    int beats;
+    int tag;
+    longint ready_cycle;
+  } transfer_t;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+
+  always #5 clk_i = ~clk_i;
+
+  logic                             planned_valid;
+  logic                             planned_ready;
+  ppl_planned_t                     planned;
+  logic                             rd_req_valid;
+  logic                             rd_req_ready;
+  ppl_dma_req_t                     rd_req;
+  logic                             rd_data_valid;
+  logic                             rd_data_ready;
+  ppl_dma_rdata_t                   rd_data;
+  logic                             claim_valid;
+  logic                             claim_ready;
+  logic           [BufferWidth-1:0] claim_buffer;
+  logic                             release_valid;
+  logic           [BufferWidth-1:0] release_buffer;
+  ppl_port_t                        write;
+  logic                             loaded_valid;
+  logic                             loaded_ready;
+  ppl_loaded_t                      loaded;
+  logic                             token_valid;
+  logic                             token_ready;
+  ppl_result_t                      token;
+  logic                             busy;
+
+  ppl_load dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .planned_valid_i (planned_valid),
+      .planned_ready_o (planned_ready),
+      .planned_i       (planned),
+      .rd_req_valid_o  (rd_req_valid),
+      .rd_req_ready_i  (rd_req_ready),
+      .rd_req_o        (rd_req),
+      .rd_data_valid_i (rd_data_valid),
+      .rd_data_ready_o (rd_data_ready),
+      .rd_data_i       (rd_data),
+      .claim_valid_o   (claim_valid),
+      .claim_ready_i   (claim_ready),
+      .claim_buffer_i  (claim_buffer),
+      .release_valid_o (release_valid),
+      .release_buffer_o(release_buffer),
+      .write_o         (write),
+      .loaded_valid_o  (loaded_valid),
+      .loaded_ready_i  (loaded_ready),
+      .loaded_o        (loaded),
+      .token_valid_o   (token_valid),
+      .token_ready_i   (token_ready),
+      .token_o         (token),
+      .busy_o          (busy)
+  );
+
+  // models
+  job_t jobs[int];
+  int to_send[$];
+  int order[$];
+  int claim_order[$];
+  transfer_t transfers[$];
+  int addr_to_job[longint];
+
+  ppl_word_t mem[NumBuffers][NumBanks][BankDepth];
+  int stamp[NumBuffers][NumBanks][BankDepth];
+  int owner[NumBuffers];
+  bit free_buffer[NumBuffers];
+  longint free_at[NumBuffers];
+
+  // current read transfer
+  bit beat_active = 1'b0;
+  int beat_job;
+  int beat_index;
+  int beat_total;
+  int beat_tag;
+  bit sending = 1'b0;
+  bit planned_taken = 1'b0;
+
+  // knobs
+  int offer_percent = 60;
+  int latency_min = 20;
+  int latency_max = 120;
+  int beat_percent = 85;
+  int request_ready_percent = 70;
+  int claim_percent = 70;
+  int head_ready_percent = 60;
+  int hold_min = 20;
+  int hold_max = 150;
+  bit reset_request = 1'b0;
+  int reset_cycles = 0;
+
+  longint cycle = 0;
+  int next_id = 1;
+  int errors = 0;
+  int passed = 0;
+  int failed = 0;
+  int words_checked = 0;
+  int outstanding = 0;
+  int max_outstanding = 0;
+  int loaded_count = 0;
+  int token_count = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR at cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic ppl_word_t widen(ppl_sample_t sample, bit inverse);
+    ppl_word_t word;
+    int q = int'(sample.q);
+    word.i = WordWidth'(int'(sample.i));
+    word.q = WordWidth'(inverse ? -q : q);
+    return word;
+  endfunction
+
+  function automatic int first_log2(int log2n);
+    case (log2n % 3)
+      1: return 1;
+      2: return 2;
+      default: return 3;
+    endcase
+  endfunction
+
+  // job with samples drawn from a few distributions
+  function automatic int new_job(int log2n, ppl_err_e error, int error_beat, int kind);
+    job_t job;
+    int   n = 1 << log2n;
+    job.id = next_id++;
+    job.log2n = log2n;
+    job.inverse = 1'($urandom_range(1));
+    job.error = error;
+    job.error_beat = error_beat;
+    job.extra_bursts = $urandom_range(3);
+    job.src_addr = (AddrWidth'(job.id) << 24) | AddrWidth'($urandom_range(4095) << 4);
+    job.samples = new[n];
+    foreach (job.samples[s]) begin
+      case (kind)
+        0: job.samples[s] = ppl_sample_t'($urandom);
+        1:
+        job.samples[s] = '{
+            q: SampleWidth'($urandom_range(1)) ? 16'sh8000 : 16'sh7fff,
+            i: SampleWidth'($urandom_range(1)) ? 16'sh8000 : 16'sh7fff
+        };
+        2:
+        job.samples[s] = '{
+            q: 16'(int'($urandom_range(64)) - 32),
+            i: 16'(int'($urandom_range(64)) - 32)
+        };
+        default: job.samples[s] = (s == n - 1) ? '{q: 16'sh8000, i: 16'sh8000} : '0;
+      endcase
+    end
+    job.buffer = -1;
+    job.released = 1'b0;
+    job.presented = 1'b0;
+    jobs[job.id] = job;
+    addr_to_job[longint'(job.src_addr)] = job.id;
+    to_send.push_back(job.id);
+    return job.id;
+  endfunction
+
+  function automatic ppl_planned_t planned_of(int id);
+    ppl_planned_t p = '0;
+    job_t job = jobs[id];
+    p.job.seq = SeqWidth'(id);
+    p.job.desc_index = RingIndexWidth'(id);
+    p.job.tag = TagWidth'(id * 7);
+    p.job.p2 = 4'(job.log2n);
+    p.job.inverse = job.inverse;
+    p.job.mode = ModeDynamic;
+    p.job.src_addr = job.src_addr;
+    p.job.dst_addr = AddrWidth'(40'h80_0000_0000 - 40'(id) * 40'h10000);
+    p.job.src_stride = 1;
+    p.job.dst_stride = 1;
+    p.job.error = job.error;
+    if (job.error == ErrNone) begin
+      p.plan.n_log2 = 4'(job.log2n);
+      p.plan.num_passes = 4'(num_passes(job.log2n));
+      p.plan.first_log2 = 2'(first_log2(job.log2n));
+    end
+    return p;
+  endfunction
+
+  function automatic void clear_model();
+    foreach (jobs[id]) begin
+      if (jobs[id].samples.size() != 0) begin
+        jobs[id].samples.delete();
+      end
+    end
+    to_send.delete();
+    order.delete();
+    claim_order.delete();
+    transfers.delete();
+    foreach (owner[b]) begin
+      owner[b] = -1;
+      free_buffer[b] = 1'b1;
+      free_at[b] = -1;
+    end
+    foreach (stamp[b, k, o]) begin
+      stamp[b][k][o] = 0;
+    end
+    beat_active = 1'b0;
+    sending = 1'b0;
+    planned_taken = 1'b0;
+    outstanding = 0;
+  endfunction
+
+  // stimulus for one cycle
+  function automatic void drive();
+    int candidates[$];
+
+    if (planned_taken) begin
+      planned_valid = 1'b0;
+      planned_taken = 1'b0;
+    end
+    if (!sending) begin
+      rd_data_valid = 1'b0;
+    end
+
+    if (!planned_valid && to_send.size() != 0 && $urandom_range(99) < offer_percent) begin
+      planned_valid = 1'b1;
+      planned = planned_of(to_send[0]);
+    end
+
+    rd_req_ready = $urandom_range(99) < request_ready_percent;
+
+    if (!beat_active && transfers.size() != 0 && cycle >= transfers[0].ready_cycle) begin
+      transfer_t t = transfers[0];
+      job_t job = jobs[t.id];
+      beat_active = 1'b1;
+      beat_job = t.id;
+      beat_index = 0;
+      beat_tag = t.tag;
+      beat_total = t.beats;
+      if (job.error_beat >= 0) begin
+        int delivered = (job.error_beat / BurstBeats + 1 + job.extra_bursts) * BurstBeats;
+        beat_total = (delivered < t.beats) ? delivered : t.beats;
+      end
+    end
+    if (beat_active && !sending && $urandom_range(99) < beat_percent) begin
+      job_t job = jobs[beat_job];
+      sending = 1'b1;
+      rd_data_valid = 1'b1;
+      rd_data.tag = DmaTagWidth'(beat_tag);
+      rd_data.last = beat_index == beat_total - 1;
+      rd_data.error = 1'b0;
+      if (job.error_beat >= 0) begin
+        rd_data.error = (beat_index == job.error_beat) ||
+            (beat_index > job.error_beat && $urandom_range(1) == 1);
+      end
+      for (int j = 0; j < BeatSamples; j++) begin
+        rd_data.data[32*j+:32] = job.samples[4*beat_index+j];
+      end
+    end
+
+    foreach (free_buffer[b]) begin
+      if (free_buffer[b]) begin
+        candidates.push_back(b);
+      end
+    end
+    candidates.shuffle();
+    claim_ready  = candidates.size() != 0 && $urandom_range(99) < claim_percent;
+    claim_buffer = (candidates.size() != 0) ? BufferWidth'(candidates[0]) : '0;
+
+    loaded_ready = $urandom_range(99) < head_ready_percent;
+    token_ready  = $urandom_range(99) < head_ready_percent;
+  endfunction
+
+  // words of a job must all be in place when it is first presented
+  function automatic void check_loaded_contents(job_t job);
+    int n = 1 << job.log2n;
+    logic [PeakWidth-1:0] peak = '0;
+    for (int t = 0; t < n; t++) begin
+      int bank;
+      int offset;
+      ppl_word_t expected = widen(job.samples[reverse(job.log2n, t)], job.inverse);
+      bank_place(job.log2n, t, bank, offset);
+      words_checked++;
+      if (stamp[job.buffer][bank][offset] != job.id) begin
+        fail($sformatf("job %0d index %0d not written before the job was presented", job.id, t));
+      end else if (mem[job.buffer][bank][offset] !== expected) begin
+        fail($sformatf(
+             "job %0d index %0d holds %h, expected %h",
+             job.id,
+             t,
+             mem[job.buffer][bank][offset],
+             expected
+             ));
+      end
+      peak |= PeakWidth'(mag(int'(expected.i))) | PeakWidth'(mag(int'(expected.q)));
+    end
+    if (loaded.peak !== peak) begin
+      fail($sformatf("job %0d peak %h, expected %h", job.id, loaded.peak, peak));
+    end
+  endfunction
+
+  function automatic void observe();
+    // head contents on first sight, before this cycle's writes
+    if (loaded_valid && order.size() != 0 && !jobs[order[0]].presented) begin
+      job_t job = jobs[order[0]];
+      jobs[order[0]].presented = 1'b1;
+      if (job.error != ErrNone || job.error_beat >= 0) begin
+        fail($sformatf("job %0d presented as loaded, expected a token", job.id));
+      end else if (loaded.job.seq != SeqWidth'(job.id) || loaded.buffer != BufferWidth'(job.buffer)) begin
+        fail($sformatf(
+             "loaded seq %0d buffer %0d, expected job %0d in buffer %0d",
+             loaded.job.seq,
+             loaded.buffer,
+             job.id,
+             job.buffer
+             ));
+      end else begin
+        check_loaded_contents(job);
+      end
+    end
+
+    // buffer writes
+    begin
+      bit [NumBanks-1:0] banks = '0;
+      for (int l = 0; l < NumLanes; l++) begin
+        ppl_lane_t lane = write.lanes[l];
+        if (lane.valid) begin
+          if (owner[write.buffer] < 0) begin
+            fail($sformatf("write to buffer %0d, which the load does not own", write.buffer));
+          end
+          if (banks[lane.bank]) begin
+            fail("two write lanes on one bank");
+          end
+          banks[lane.bank] = 1'b1;
+          mem[write.buffer][lane.bank][lane.offset] = lane.data;
+          stamp[write.buffer][lane.bank][lane.offset] = owner[write.buffer];
+        end
+      end
+    end
+
+    // release after a failed load
+    if (release_valid) begin
+      int id = owner[release_buffer];
+      if (id < 0) begin
+        fail($sformatf("release of buffer %0d, which the load does not own", release_buffer));
+      end else if (jobs[id].error_beat < 0) begin
+        fail($sformatf("release of buffer %0d by job %0d without a read error", release_buffer, id
+             ));
+      end else begin
+        jobs[id].released = 1'b1;
+        owner[release_buffer] = -1;
+        free_buffer[release_buffer] = 1'b1;
+      end
+    end
+  endfunction
+
+  // handshakes that complete at the coming edge
+  function automatic void handshakes();
+    if (planned_valid && planned_ready) begin
+      order.push_back(to_send[0]);
+      if (jobs[to_send[0]].error == ErrNone) begin
+        claim_order.push_back(to_send[0]);
+      end
+      void'(to_send.pop_front());
+      planned_taken = 1'b1;
+    end
+
+    if (claim_valid && claim_ready) begin
+      if (claim_order.size() == 0) begin
+        fail("claim with no legal job waiting");
+      end else begin
+        int id = claim_order.pop_front();
+        jobs[id].buffer = claim_buffer;
+        owner[claim_buffer] = id;
+        free_buffer[claim_buffer] = 1'b0;
+      end
+    end
+
+    if (rd_req_valid && rd_req_ready) begin
+      transfer_t t;
+      if (!addr_to_job.exists(longint'(rd_req.addr))) begin
+        fail($sformatf("read request at unknown address %h", rd_req.addr));
+      end else begin
+        t.id = addr_to_job[longint'(rd_req.addr)];
+        t.beats = int'(rd_req.beats);
+        t.tag = int'(rd_req.tag);
+        t.ready_cycle = cycle + $urandom_range(latency_min, latency_max);
+        if (t.beats != (1 << jobs[t.id].log2n) / BeatSamples || jobs[t.id].buffer < 0) begin
+          fail($sformatf("read request of job %0d for %0d beats", t.id, t.beats));
+        end
+        if (transfers.size() != 0 && t.ready_cycle < transfers[$].ready_cycle) begin
+          t.ready_cycle = transfers[$].ready_cycle;
+        end
+        transfers.push_back(t);
+        outstanding++;
+        if (outstanding > max_outstanding) begin
+          max_outstanding = outstanding;
+        end
+      end
+    end
+
+    if (rd_data_valid && rd_data_ready) begin
+      sending = 1'b0;
+      beat_index++;
+      if (beat_index == beat_total) begin
+        beat_active = 1'b0;
+        void'(transfers.pop_front());
+        outstanding--;
+      end
+    end
+
+    if (loaded_valid && loaded_ready) begin
+      int id = order.pop_front();
+      loaded_count++;
+      owner[jobs[id].buffer]   = -1;
+      free_at[jobs[id].buffer] = cycle + $urandom_range(hold_min, hold_max);
+      jobs[id].samples.delete();
+    end
+
+    if (token_valid && token_ready) begin
+      if (order.size() == 0) begin
+        fail("token with no job outstanding");
+      end else begin
+        int id = order.pop_front();
+        job_t job = jobs[id];
+        ppl_err_e expected_error = (job.error != ErrNone) ? job.error : ErrLoad;
+        token_count++;
+        if (job.error == ErrNone && job.error_beat < 0) begin
+          fail($sformatf("job %0d left as a token", id));
+        end
+        if (token.seq != SeqWidth'(id) || token.desc_index != RingIndexWidth'(id) ||
+            token.tag != TagWidth'(id * 7) || token.error != expected_error ||
+            token.exponent != 0 || token.peak != 0 || token.sat_count != 0) begin
+          fail($sformatf("token %p for job %0d, expected error %0d", token, id, expected_error));
+        end
+        if (job.error == ErrNone && !job.released) begin
+          fail($sformatf("token of job %0d before its buffer was released", id));
+        end
+        jobs[id].samples.delete();
+      end
+    end
+
+    foreach (free_at[b]) begin
+      if (free_at[b] == cycle) begin
+        free_buffer[b] = 1'b1;
+        free_at[b] = -1;
+      end
+    end
+  endfunction
+
+  function automatic void idle_inputs();
+    planned_valid = 1'b0;
+    planned = '0;
+    rd_req_ready = 1'b0;
+    rd_data_valid = 1'b0;
+    rd_data = '0;
+    claim_ready = 1'b0;
+    claim_buffer = '0;
+    loaded_ready = 1'b0;
+    token_ready = 1'b0;
+  endfunction
+
+  // cycle loop: outputs are looked at just after the falling edge, inputs change at it
+  initial begin
+    idle_inputs();
+    clear_model();
+    forever begin
+      @(negedge clk_i);
+      cycle++;
+      if (!rst_ni) begin
+        idle_inputs();
+        if (claim_valid || rd_req_valid || loaded_valid || token_valid || release_valid ||
+            write.lanes[0].valid || busy) begin
+          fail("outputs active during reset");
+        end
+        if (reset_cycles > 0) begin
+          reset_cycles--;
+        end else begin
+          rst_ni = 1'b1;
+        end
+      end
+      if (rst_ni) begin
+        drive();
+        #1;
+        observe();
+        handshakes();
+        if (reset_request) begin
+          #2;
+          rst_ni = 1'b0;
+          reset_request = 1'b0;
+          clear_model();
+        end
+      end
+    end
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk_i);
+    $display("ERROR watchdog expired");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+  task automatic wait_drained();
+    wait (to_send.size() == 0 && order.size() == 0);
+    repeat (4) @(negedge clk_i);
+    if (busy) begin
+      fail("load busy with nothing queued");
+    end
+  endtask
+
+  task automatic scenario(string name, int start_errors);
+    if (errors == start_errors) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s", name);
+    end
+  endtask
+
+  function automatic int random_log2n();
+    int pick = $urandom_range(99);
+    if (pick < 40) return 7;
+    if (pick < 65) return 8;
+    if (pick < 85) return 9;
+    if (pick < 93) return 10;
+    if (pick < 97) return 11;
+    return 12;
+  endfunction
+
+  initial begin
+    int start;
+    reset_cycles = 2;
+    wait (rst_ni);
+
+    // every size once, forward and inverse, with full-scale and edge samples
+    start = errors;
+    for (int log2n = 7; log2n <= 12; log2n++) begin
+      void'(new_job(log2n, ErrNone, -1, log2n % 4));
+    end
+    wait_drained();
+    scenario("every size", start);
+
+    // back-to-back small jobs at 100-cycle latency: the second read goes out under the first
+    start = errors;
+    latency_min = 100;
+    latency_max = 100;
+    beat_percent = 100;
+    request_ready_percent = 100;
+    claim_percent = 100;
+    head_ready_percent = 100;
+    hold_min = 5;
+    hold_max = 5;
+    max_outstanding = 0;
+    begin
+      longint first_cycle;
+      first_cycle = cycle;
+      for (int j = 0; j < 8; j++) begin
+        void'(new_job(7, ErrNone, -1, 0));
+      end
+      wait_drained();
+      $display("eight 128-point loads in %0d cycles, %0d reads outstanding at most",
+               cycle - first_cycle, max_outstanding);
+    end
+    if (max_outstanding < 2) begin
+      fail("the second context never read while the first was receiving");
+    end
+    scenario("two contexts in flight", start);
+
+    // read errors: first beat, last beat, mid-transfer with further bursts in flight
+    start = errors;
+    latency_min = 20;
+    latency_max = 120;
+    beat_percent = 85;
+    request_ready_percent = 70;
+    claim_percent = 70;
+    head_ready_percent = 60;
+    hold_min = 20;
+    hold_max = 150;
+    void'(new_job(8, ErrNone, 0, 0));
+    void'(new_job(8, ErrNone, 63, 0));
+    void'(new_job(10, ErrNone, 37, 0));
+    void'(new_job(7, ErrNone, 31, 0));
+    void'(new_job(12, ErrNone, 500, 0));
+    wait_drained();
+    scenario("read errors", start);
+
+    // an illegal job right behind a failing one comes out after it
+    start = errors;
+    void'(new_job(9, ErrNone, 20, 0));
+    void'(new_job(7, ErrSize, -1, 0));
+    void'(new_job(7, ErrNone, -1, 0));
+    void'(new_job(8, ErrAddress, -1, 0));
+    void'(new_job(7, ErrNone, 3, 0));
+    void'(new_job(7, ErrNotSupported, -1, 0));
+    wait_drained();
+    scenario("token order", start);
+
+    // random mix
+    start = errors;
+    for (int j = 0; j < 120; j++) begin
+      int pick;
+      int log2n;
+      pick  = $urandom_range(99);
+      log2n = random_log2n();
+      if (pick < 12) begin
+        void'(new_job(log2n, ppl_err_e'($urandom_range(1, 6)), -1, 0));
+      end else if (pick < 24) begin
+        void'(new_job(log2n, ErrNone, $urandom_range((1 << log2n) / BeatSamples - 1), 0));
+      end else begin
+        void'(new_job(log2n, ErrNone, -1, $urandom_range(3)));
+      end
+    end
+    wait_drained();
+    scenario("random jobs", start);
+
+    // reset with reads in flight, a new job in the first cycle after reset
+    start = errors;
+    for (int j = 0; j < 6; j++) begin
+      void'(new_job(9, ErrNone, (j == 3) ? 10 : -1, 0));
+    end
+    repeat (400) @(negedge clk_i);
+    reset_cycles  = 3;
+    reset_request = 1'b1;
+    offer_percent = 100;
+    wait (!rst_ni);
+    void'(new_job(8, ErrNone, -1, 0));
+    void'(new_job(7, ErrStride, -1, 0));
+    void'(new_job(7, ErrNone, -1, 0));
+    wait (rst_ni);
+    #1;
+    if (!planned_valid) begin
+      fail("no job offered in the first cycle after reset");
+    end
+    offer_percent = 60;
+    wait_drained();
+    scenario("reset in mid-load", start);
+
+    $display("%0d words checked, %0d loaded, %0d tokens", words_checked, loaded_count, token_count);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

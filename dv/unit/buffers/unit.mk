@@ -1,0 +1,59 @@
+# unit tests of the sample buffers, the load and the drain
+
+UNIT_TESTS += test-buffers
+
+BUFFERS_MK := $(lastword $(MAKEFILE_LIST))
+
+BUFFERS_DIR := dv/unit/buffers
+BUFFERS_BUILD := build/buffers
+BUFFERS_SEED ?= 7
+
+# the generated C++ is compiled without optimisation, which halves the build and costs little run time
+BUFFERS_VERILATOR := verilator --binary --timing --assert -Wno-fatal -j 0 --x-assign unique \
+	--x-initial unique -Irtl -I$(BUFFERS_DIR) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
+	-MAKEFLAGS OPT_GLOBAL=-O0
+BUFFERS_RUN_FLAGS := +verilator+seed+$(BUFFERS_SEED) +verilator+rand+reset+2
+
+BUFFERS_POOL_FILES := rtl/ppl_pkg.sv rtl/ppl_sram_sp.sv rtl/ppl_buffer_pool_bank.sv \
+	rtl/ppl_buffer_pool.sv
+BUFFERS_LOAD_FILES := rtl/ppl_pkg.sv rtl/ppl_digit_reverse.sv rtl/ppl_bank_map.sv rtl/ppl_load.sv
+BUFFERS_DRAIN_FILES := rtl/ppl_pkg.sv rtl/ppl_bank_map.sv rtl/ppl_fifo.sv rtl/ppl_bfp_out_shift.sv \
+	rtl/ppl_drain_convert.sv rtl/ppl_drain_peak.sv rtl/ppl_drain.sv
+BUFFERS_MACRO_FILES := syn/macros/fakeram7_256x32.sv syn/macros/fakeram_512x8.sv
+
+# build one testbench into build/buffers/<name>, run it and require a summary with no failure
+define buffers_test
+	@mkdir -p $(BUFFERS_BUILD)/$(1)
+	$(BUFFERS_VERILATOR) $(4) --Mdir $(BUFFERS_BUILD)/$(1) --top-module $(2) -o $(2) $(3) \
+		> $(BUFFERS_BUILD)/$(1)/build.log 2>&1 || (cat $(BUFFERS_BUILD)/$(1)/build.log; exit 1)
+	$(BUFFERS_BUILD)/$(1)/$(2) $(BUFFERS_RUN_FLAGS) > $(BUFFERS_BUILD)/$(1)/run.log 2>&1; \
+		status=$$?; cat $(BUFFERS_BUILD)/$(1)/run.log; test $$status -eq 0 && \
+		grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUFFERS_BUILD)/$(1)/run.log | tail -n 1 | \
+		grep -Eq '^[0-9]+ passed, 0 failed$$'
+endef
+
+.PHONY: test-buffers test-buffers-sram test-buffers-sram-macros test-buffers-pool \
+	test-buffers-load test-buffers-drain
+
+# the five builds are independent, so they run side by side
+test-buffers:
+	$(MAKE) -f $(BUFFERS_MK) -j5 --no-print-directory test-buffers-sram test-buffers-sram-macros \
+		test-buffers-pool test-buffers-load test-buffers-drain
+
+test-buffers-sram:
+	$(call buffers_test,sram,tb_sram,rtl/ppl_sram_sp.sv $(BUFFERS_DIR)/tb_sram.sv,)
+
+test-buffers-sram-macros:
+	$(call buffers_test,sram_macros,tb_sram,$(BUFFERS_MACRO_FILES) rtl/ppl_sram_sp.sv \
+		$(BUFFERS_DIR)/tb_sram.sv,-DSYNTHESIS)
+
+test-buffers-pool:
+	$(call buffers_test,pool,tb_buffer_pool,$(BUFFERS_POOL_FILES) $(BUFFERS_DIR)/tb_buffer_pool.sv,)
+
+test-buffers-load:
+	$(call buffers_test,load,tb_load,$(BUFFERS_LOAD_FILES) $(BUFFERS_DIR)/buffers_ref_pkg.sv \
+		$(BUFFERS_DIR)/tb_load.sv,)
+
+test-buffers-drain:
+	$(call buffers_test,drain,tb_drain,$(BUFFERS_DRAIN_FILES) $(BUFFERS_DIR)/buffers_ref_pkg.sv \
+		$(BUFFERS_DIR)/tb_drain.sv,)
