@@ -478,12 +478,7 @@ The peak of a pass, P_p, is the bitwise OR of mag(v) over both components of eve
 * s_p = b - 17 for b <= 17, a left shift that is exact, and
 * s_p = b - 16 for b >= 18.
 
-The output shift uses b = bits(P_(P-1)).
-
-* Forward: s_out = b - 15 for b <= 15, and s_out = b - 14 for b >= 16.
-* Inverse: s_out = b - 14.
-
-The inverse rule leaves room for the negation of Q at the output, which can turn -2^15 into +2^15. With these rules no conversion of a dynamic job can saturate, and ``SAT_COUNT`` is always 0.
+The output shift is the smallest s_out from -15 to 5 with which no output conversion clamps. With hi and lo the largest and smallest value of I and of Q' over every final word, where Q' is Q for a forward job and -Q for an inverse job, s_out is the smallest s with sh(hi, s) <= 32,767 and sh(lo, s) >= -32,768. Because sh is monotonic, no conversion of a dynamic job can saturate, and ``SAT_COUNT`` is always 0.
 
 Output
 ~~~~~~

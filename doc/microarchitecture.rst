@@ -57,12 +57,12 @@ Compute
 
 ``ppl_compute`` has a read-side context that issues passes and a write side that follows it by the datapath latency. For each pass the read side starts ``ppl_addr_gen``, maps every lane through ``ppl_bank_map`` and reads the source buffer. Twiddle indices go to ``ppl_twiddle`` so that the twiddles reach ``ppl_butterfly`` with the data. The butterfly's results are written to the same (bank, offset) of the destination buffer, and ``ppl_bfp`` accumulates the pass's peak from the written words. The write side's buffer id, lanes and pass markers travel down the pipeline with the data, so the tail of one job writes while the head of the next reads.
 
-The read side starts pass p + 1 only after the last write of pass p has been issued. The shift of pass p + 1 is needed only at the butterfly input, ``PoolReadLatency`` cycles after the first read. When a job's last pass has issued its last read, its source buffer becomes the next job's destination without returning to the free pool. A job's first destination is that handed-on buffer or, if there is none, a destination claim. ``head_has_dst_o`` is high while the read side runs a job or a handed-on buffer is waiting. The job leaves to the drain with its result buffer, E, final peak and saturation count once its last write has been issued.
+The read side starts pass p + 1 only after the last write of pass p has been issued. The shift of pass p + 1 is needed only at the butterfly input, ``PoolReadLatency`` cycles after the first read. When a job's last pass has issued its last read, its source buffer becomes the next job's destination without returning to the free pool. A job's first destination is that handed-on buffer or, if there is none, a destination claim. ``head_has_dst_o`` is high while the read side runs a job or a handed-on buffer is waiting. The write side also keeps the range (largest and smallest I and Q) of every pass in ``ppl_bfp_range``. The job leaves to the drain with its result buffer, E, final peak, final range and saturation count once the range of its last pass has settled, ``RangeLatency`` cycles after its last write.
 
 Drain
 ~~~~~
 
-``ppl_drain`` takes one job, derives s_out from the final peak, reads the result buffer in natural order four words a cycle, and converts each word as the interface specification's output rule says. It keeps the true peak magnitude of the output samples and the saturation count, issues one DMA write of N/4 beats to ``DST`` on write client 0 and streams the beats. Reads are issued only when the output FIFO has room for them. The buffer is released after the last read returns, and the job's result goes to the completion stage when its last W beat is taken.
+``ppl_drain`` takes one job and derives s_out from the range of the final pass (``ppl_bfp_out_shift``, two cycles). It reads the result buffer in natural order four words a cycle and converts each word as the interface specification's output rule says. It keeps the true peak magnitude of the output samples and the saturation count, issues one DMA write of N/4 beats to ``DST`` on write client 0 and streams the beats. Reads are issued only when the output FIFO has room for them. The buffer is released after the last read returns, and the job's result goes to the completion stage when its last W beat is taken.
 
 Completion
 ~~~~~~~~~~
@@ -74,7 +74,7 @@ DMA
 
 ``ppl_dma`` turns client transfers into AXI4 INCR bursts of 16-byte beats. A transfer of ``beats`` beats at ``addr`` is split at 256-byte boundaries. Read bursts of the two read clients are issued round-robin, at most ``Cfg.max_reads`` outstanding, and a FIFO of burst records (client, tag, last burst of transfer) routes each R beat to its client with its tag. ``last`` marks the final beat delivered for a transfer. After an R error on a transfer no further bursts of that transfer are issued, the beats of bursts already issued are delivered with their own error flags, and ``last`` then marks the final delivered beat.
 
-Write transfers are served one at a time in request order between the two write clients. The client supplies exactly ``beats`` data beats with ``last`` on the final one. The DMA issues AW for each burst no later than its first W beat, keeps at most ``Cfg.max_writes`` bursts outstanding and reports one ``wr_done`` per transfer, with the OR of its B errors, after the transfer's last B. ``idle_o`` is high while no burst is outstanding and no transfer is in progress.
+Write transfers are served one at a time, picked round-robin between the two write clients. The client supplies exactly ``beats`` data beats with ``last`` on the final one. The DMA issues AW for each burst no later than its first W beat, keeps at most ``Cfg.max_writes`` bursts outstanding and reports one ``wr_done`` per transfer, with the OR of its B errors, after the transfer's last B. ``idle_o`` is high while no burst is outstanding and no transfer is in progress.
 
 Twiddle unit and butterfly
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -96,6 +96,10 @@ Pipeline latency
    * - twiddle index to twiddle
      - ``TwiddleLatency`` (2)
    * - butterfly input to stored word
-     - ``ButterflyLatency``
+     - ``ButterflyLatency`` (10)
+   * - last write of a pass to its range
+     - ``RangeLatency`` (5)
+   * - pass turnaround, last read of a pass to first read of the next
+     - 14
 
-The pass turnaround is the time from the last read of one pass to the first read of the next.
+The turnaround is ``PoolReadLatency`` + ``ButterflyLatency`` + 1, because a read may follow the last write of the previous pass by one cycle. The shift of the next pass is needed only at the butterfly input, three cycles after that first read, and ``ppl_bfp`` presents it one cycle after the last write, so the peak logic adds nothing to the turnaround. Consecutive jobs have no gap in compute, because the next job's first pass reads its own loaded buffer.

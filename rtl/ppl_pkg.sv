@@ -227,12 +227,21 @@ package ppl_pkg;
     logic [PeakWidth-1:0] peak;
   } ppl_loaded_t;
 
+  // range of the words a pass wrote, per component
+  typedef struct packed {
+    logic signed [WordWidth-1:0] i_max;
+    logic signed [WordWidth-1:0] i_min;
+    logic signed [WordWidth-1:0] q_max;
+    logic signed [WordWidth-1:0] q_min;
+  } ppl_range_t;
+
   typedef struct packed {
     ppl_job_t job;
     ppl_plan_t plan;
     logic [BufferWidth-1:0] buffer;
     logic signed [ExpWidth-1:0] exponent;
     logic [PeakWidth-1:0] peak;
+    ppl_range_t range;
     logic [SatWidth-1:0] sat_count;
   } ppl_computed_t;
 
@@ -412,7 +421,8 @@ package ppl_pkg;
   // fixed latencies between units
   localparam int unsigned PoolReadLatency = 3;
   localparam int unsigned TwiddleLatency = 2;
-  localparam int unsigned ButterflyLatency = 12;
+  localparam int unsigned ButterflyLatency = 10;
   localparam int unsigned ButterflySatWidth = 6;
+  localparam int unsigned RangeLatency = 5;
 
 endpackage

@@ -1,0 +1,94 @@
+Design review
+=============
+
+The plan was reviewed before design work began by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported faults that they could show. A second review of the plan added five cases, and the reference model's accuracy runs added one more. The table keeps every finding with its failing case, its severity, the fix or the reason for none, and the test or run that covers it. Test names are the top-level tests of ``make test-top`` unless a make target is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - failing case
+     - severity
+     - fix or reason
+     - covered by
+   * - 1
+     - With every digit weighted 1 in the bank sum, the radix-4 butterflies of a 12-point job take banks {t..t+3} for t = 0, 1, 2, so no two can be issued together, and 36-, 108- and 324-point passes collide the same way.
+     - high
+     - Digit weights come from the plan: 1 for a radix-8 digit, 2 for radix 4 and 4 for radix 2, so the first pass of 128, 256, 1,024 and 2,048 points issues two radix-4 or four radix-2 butterflies on eight distinct banks. Radix-3 and radix-5 weights are not built yet.
+     - ``make test-addr`` checks every pass of every power-of-two size exhaustively. The precoding sizes and the SymbiYosys proof are not built yet.
+   * - 2
+     - A load or drain that takes only the longest in-order run of distinct banks moves 2.25 words a cycle at 128 and 1,024 points and 2.1 at 2,916 points, below the four words of a beat.
+     - medium
+     - For powers of two the four samples of a beat always differ in their last radix-8 digit, so the load and drain run in natural order at four words a cycle. The 16-word load window and the drain reorder window are needed only by precoding sizes and are not built yet.
+     - ``make test-addr`` checks the banks of every load and drain beat of every power-of-two size.
+   * - 3
+     - With one context per stage a 12-point load holds its stage for about 104 cycles of read latency, so jobs complete at most one per 104 cycles, and compute cannot overlap one job's tail with the next job's head.
+     - high
+     - The load holds two contexts, compute has a read side and a write side, the drain hands its job on at the last W beat and the completion stage queues drained jobs until their B responses return.
+     - ``make test-compute`` checks that back-to-back jobs leave no gap in compute. The small-job rate test needs 12-point jobs and is not built yet.
+   * - 4
+     - When the buffer a finishing job last read returns to the free pool, a waiting load can take it, and the next compute job then waits about 1,050 cycles for a destination.
+     - high
+     - The compute stage keeps its destination buffer from reset on and hands each job's last source to the next job, so it never takes a destination from the free pool while jobs are loaded.
+     - ``make test-compute`` (no gap between jobs) and the top-level ``perf`` test.
+   * - 5
+     - A compare-tree peak and a shift needed at the read put the pass turnaround near 22 cycles, and 18 turnarounds push the throughput run to about 14,060 cycles.
+     - high
+     - The peak is the OR of one's-complement magnitudes with a leading-one detect, the shift is applied at the butterfly input and the read-to-write depth is 13 cycles, so the turnaround is 14 cycles.
+     - ``make test-compute`` measures the turnaround at every pass boundary. Timing is checked by ``make synth``.
+   * - 6
+     - An inverse unscaled 128-point job with x[0] = x[64] = (0, 16384) ends with Q = -32768, and a plain negation at the drain wraps to -32768 with no saturation counted.
+     - high
+     - Negations work one bit wider: at the load after sign extension, at the drain before the saturating conversion and in the trivial-twiddle path.
+     - ``conjugate`` runs the case in dynamic mode. Unscaled and fixed modes are not built yet.
+   * - 7
+     - After a B error on a completion record, the slot keeps an older record with OK status, and software takes it for the new job's record.
+     - medium
+     - Each record carries a phase bit that flips every lap, and the index of the first failed record is latched beside a sticky error bit.
+     - ``record_error``
+   * - 8
+     - An illegal descriptor between two 4,096-point jobs waits behind the first job's drain in a single-context stage, and the next loaded job cannot enter compute.
+     - medium
+     - Failed jobs leave the pipeline as tokens through an in-order side queue and are merged with drained jobs by sequence number.
+     - ``read_error``, ``rejected``
+   * - 9
+     - A reset of the block alone while the interconnect is not reset leaves stale R beats, owed W beats and stale B responses that the new traffic would take as its own.
+     - high
+     - ``rst_ni`` is ARESETn of both interfaces, so the attached ports reset with it. To reset the block alone, software clears ``ENABLE`` and waits for ``STATUS.IDLE``.
+     - ``reset`` (reset in mid-pass with the memory port reset together, an access in the first cycle after reset, and quiesce then reset)
+   * - 10
+     - A full-scale tone between bins spreads over every bin, and 16-bit output rounding alone limits SQNR to about 62 to 65 dB at 4,096 points.
+     - high
+     - The 70 dB tone target is measured with bin-centred tones. Half-bin tones are measured for information.
+     - ``make accuracy``
+   * - 11
+     - A record write fails on lap 1 and software skips the slot. On lap 2 the slot still holds the lap 0 record, whose phase equals the phase expected on lap 2, and software accepts it before the engine has written anything.
+     - high
+     - The interface specification requires software to write the failed lap's phase into a failed slot before it frees the slot.
+     - ``record_error`` continues for two more laps after the failure.
+   * - 12
+     - A legal job waits for its load data, the illegal job behind it is rejected at once and its token enters the side queue first. The legal job then gets an R error and its token enters second, so the completion stage waits forever for the first sequence number.
+     - high
+     - Rejected jobs take a load context without a buffer or reads, and every token leaves from the head of the load queue, in job order.
+     - ``read_error`` (R error in mid-load followed by an illegal job and a legal job) and the load unit test in ``make test-buffers``.
+   * - 13
+     - The last two records both fail their writes. Only the first index is latched, and the second slot keeps its old phase, which looks the same as a job still running, so software waits forever.
+     - high
+     - ``CRING_PROD`` advances when each record's write response returns, good or bad, so an old-phase slot behind it is known to have failed. ``ERR_COUNT`` counts the failures.
+     - ``record_error`` (two consecutive failed records found through ``CRING_PROD``)
+   * - 14
+     - A 512-point inverse in dynamic mode with x[0] = (0, 16384) stores -2^15 after the last pass. The peak rule gives s_out = 0 and the drain's negation makes +32768, so every output saturates.
+     - high
+     - The output shift is the smallest shift with which no output clamps, taken from the largest and smallest I and negated Q of the final words, so dynamic jobs never saturate.
+     - ``conjugate``
+   * - 15
+     - The completion record's peak was the OR of the magnitudes, so a result with 16,384 and 16,383 reports 32,767.
+     - medium
+     - The drain keeps the true largest magnitude of the output samples through a pipelined compare tree, off the turnaround path.
+     - Every top-level test checks ``PEAK`` against the reference model.
+   * - 16
+     - With the output shift taken from the OR peak, the largest output of a job whose final peak lies just above a power of two is about 8,200 to 9,000, and a 512-point Gaussian job reached 75.99 dB against the 76 dB target.
+     - high
+     - The output shift is taken from the final range, as in finding 14, which lifts the worst Gaussian job to 81 dB in the model.
+     - ``make accuracy`` and ``make accuracy-model``
