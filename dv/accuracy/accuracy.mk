@@ -1,0 +1,10 @@
+ACCURACY_BUILD := $(BUILD)/accuracy
+ACCURACY_SCRIPT := dv/accuracy/ppl_accuracy.py
+
+.PHONY: accuracy accuracy-model
+
+accuracy: build-top
+	python3 $(ACCURACY_SCRIPT) --sim $(BUILD)/top/Vppl_tb_top --plusarg +TEST=file --work $(ACCURACY_BUILD)/top
+
+accuracy-model: build-model
+	python3 $(ACCURACY_SCRIPT) --sim $(MODEL_BIN) --work $(ACCURACY_BUILD)/model

@@ -1,0 +1,494 @@
+// The classes share the package's file. Verilator reports class members as unused although
+// they are read, and the LOAD and DRAIN codes are kept for the scoreboard.
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off UNUSEDPARAM */
+package ppl_ref_pkg;
+
+  // completion codes
+  localparam int unsigned ErrorNone = 0;
+  localparam int unsigned ErrorSize = 1;
+  localparam int unsigned ErrorMode = 2;
+  localparam int unsigned ErrorSchedule = 3;
+  localparam int unsigned ErrorStride = 4;
+  localparam int unsigned ErrorAddress = 5;
+  localparam int unsigned ErrorFetch = 6;
+  localparam int unsigned ErrorLoad = 7;
+  localparam int unsigned ErrorDrain = 8;
+  localparam int unsigned ErrorNotSupported = 9;
+
+  // scaling modes
+  localparam int unsigned ModeDynamic = 0;
+  localparam int unsigned ModeFixed = 1;
+  localparam int unsigned ModeUnscaled = 2;
+  localparam int unsigned ModeIllegal = 3;
+
+  // number formats
+  localparam int unsigned SampleBits = 16;
+  localparam longint SampleHigh = 32767;
+  localparam longint SampleLow = -32768;
+  localparam int MinOutputShift = -15;
+  localparam int MaxOutputShift = 5;
+  localparam int unsigned OperandBits = 18;
+  localparam int unsigned WordBits = 20;
+  localparam int unsigned TwiddleFracBits = 16;
+  localparam int unsigned TwiddlePoints = 4096;
+  localparam longint RotationK = 46341;
+  localparam int unsigned SatCountMax = 65535;
+  localparam int unsigned MaxPassFields = 8;
+  localparam int unsigned MaxAddressBits = 40;
+
+  class ppl_ref_result;
+    int unsigned        error;
+    int                 exponent;
+    int unsigned        peak;
+    int unsigned        sat_count;
+    bit          [31:0] out       [];
+  endclass
+
+  class ppl_ref_desc;
+    int unsigned p2;
+    int unsigned p3;
+    int unsigned p5;
+    bit inverse;
+    int unsigned mode;
+    bit fence;
+    bit [63:0] src;
+    bit [63:0] dst;
+    int unsigned src_stride;
+    int unsigned dst_stride;
+    bit [23:0] pass_shift;
+    int unsigned out_shift;
+    bit [3:0] schedule_reserved;
+
+    function new(bit [255:0] desc);
+      p2 = 32'(desc[3:0]);
+      p3 = 32'(desc[6:4]);
+      p5 = 32'(desc[9:8]);
+      inverse = desc[12];
+      mode = 32'(desc[14:13]);
+      fence = desc[15];
+      src = desc[95:32];
+      dst = desc[159:96];
+      src_stride = 32'(desc[175:160]);
+      dst_stride = 32'(desc[191:176]);
+      pass_shift = desc[215:192];
+      out_shift = 32'(desc[219:216]);
+      schedule_reserved = desc[223:220];
+    endfunction
+  endclass
+
+  class ppl_ref_model;
+    // Clear to run the fixed and unscaled arithmetic and to ignore the stride and
+    // fence limitations. Precoding sizes still return NOT_SUPPORTED because no
+    // radix-3 or radix-5 arithmetic is defined yet.
+    bit honour_limitations = 1;
+
+    longint twiddle_re[TwiddlePoints];
+    longint twiddle_im[TwiddlePoints];
+    protected int unsigned sat_events;
+
+    function new();
+      real angle;
+      for (int k = 0; k < TwiddlePoints; k++) begin
+        angle = 2.0 * 3.14159265358979323846 * real'(k) / real'(TwiddlePoints);
+        twiddle_re[k] = longint'($cos(angle) * 65536.0);
+        twiddle_im[k] = longint'(-$sin(angle) * 65536.0);
+      end
+    endfunction
+
+    // operators
+    static function longint rnd(longint v, int k);
+      longint quotient;
+      longint remainder;
+      longint half;
+      if (k <= 0) return v;
+      quotient = v >>> k;
+      remainder = v - (quotient <<< k);
+      half = longint'(1) <<< (k - 1);
+      if (remainder > half || (remainder == half && quotient[0])) quotient++;
+      return quotient;
+    endfunction
+
+    static function longint sh(longint v, int s);
+      if (s > 0) return rnd(v, s);
+      return v <<< (-s);
+    endfunction
+
+    function longint sat(longint v, int width);
+      longint high;
+      longint low;
+      high = (longint'(1) <<< (width - 1)) - 1;
+      low  = -(longint'(1) <<< (width - 1));
+      if (v > high) begin
+        sat_events++;
+        return high;
+      end
+      if (v < low) begin
+        sat_events++;
+        return low;
+      end
+      return v;
+    endfunction
+
+    static function int bits(longint unsigned p);
+      int position;
+      position = 0;
+      while (p != 0) begin
+        position++;
+        p >>= 1;
+      end
+      return position;
+    endfunction
+
+    static function longint unsigned mag(longint v);
+      longint flipped;
+      flipped = v ^ (v >>> (WordBits - 1));
+      return flipped & ((longint'(1) <<< (WordBits - 1)) - 1);
+    endfunction
+
+    static function int unsigned magnitude(longint v);
+      return int'((v < 0) ? -v : v);
+    endfunction
+
+    static function longint to_signed16(bit [15:0] v);
+      return longint'(signed'(v));
+    endfunction
+
+    // sizes
+    function int unsigned size_of(bit [255:0] desc);
+      ppl_ref_desc fields;
+      longint size;
+      fields = new(desc);
+      size   = (longint'(1) <<< fields.p2) * (3 ** fields.p3) * (5 ** fields.p5);
+      if (fields.p2 >= 7 && fields.p2 <= 12 && fields.p3 == 0 && fields.p5 == 0) return int'(size);
+      if (fields.p2 >= 2 && fields.p3 >= 1 && size <= 3240) return int'(size);
+      return 0;
+    endfunction
+
+    static function int unsigned pass_count(ppl_ref_desc fields);
+      return (fields.p2 + 2) / 3 + fields.p3 + fields.p5;
+    endfunction
+
+    static function bit span_too_high(bit [63:0] base, int unsigned stride, int unsigned size);
+      bit [71:0] last_byte;
+      last_byte = 72'(base) + 72'(4) * 72'(size - 1) * 72'(stride) + 72'(3);
+      return last_byte >= (72'(1) << MaxAddressBits);
+    endfunction
+
+    // descriptor checks in order
+    function int unsigned check(bit [255:0] desc, bit fetch_error);
+      ppl_ref_desc fields;
+      int unsigned size;
+      int unsigned passes;
+      fields = new(desc);
+
+      if (fetch_error) return ErrorFetch;
+
+      size = size_of(desc);
+      if (size == 0) return ErrorSize;
+
+      if (fields.mode == ModeIllegal) return ErrorMode;
+
+      if (fields.mode == ModeFixed) begin
+        passes = pass_count(fields);
+        if (fields.schedule_reserved != 0) return ErrorSchedule;
+        for (int p = passes; p < MaxPassFields; p++) begin
+          if (fields.pass_shift[3*p+:3] != 0) return ErrorSchedule;
+        end
+      end
+
+      if (fields.src_stride == 0 || fields.dst_stride == 0) return ErrorStride;
+
+      if (fields.src[3:0] != 0 || fields.dst[3:0] != 0) return ErrorAddress;
+      if (span_too_high(fields.src, fields.src_stride, size)) return ErrorAddress;
+      if (span_too_high(fields.dst, fields.dst_stride, size)) return ErrorAddress;
+
+      if (fields.p3 != 0 || fields.p5 != 0) return ErrorNotSupported;
+      if (honour_limitations) begin
+        if (fields.mode != ModeDynamic) return ErrorNotSupported;
+        if (fields.src_stride != 1 || fields.dst_stride != 1) return ErrorNotSupported;
+        if (fields.fence) return ErrorNotSupported;
+      end
+
+      return ErrorNone;
+    endfunction
+
+    function ppl_ref_result predict(bit [255:0] desc, bit fetch_error, bit [31:0] samples[]);
+      ppl_ref_result result;
+      ppl_ref_desc   fields;
+      result = new();
+      result.error = check(desc, fetch_error);
+      if (result.error != ErrorNone) return result;
+
+      fields = new(desc);
+      if (samples.size() != size_of(desc)) begin
+        $fatal(1, "ppl_ref_model: %0d samples for a %0d-point job", samples.size(), size_of(desc));
+      end
+      transform(fields, samples, result);
+      return result;
+    endfunction
+
+    // radix-r dft helpers
+    static function void rotate(longint x, longint y, int quarter, output longint re,
+                                output longint im);
+      case (quarter % 4)
+        0: begin
+          re = x;
+          im = y;
+        end
+        1: begin
+          re = y;
+          im = -x;
+        end
+        2: begin
+          re = -x;
+          im = -y;
+        end
+        default: begin
+          re = -y;
+          im = x;
+        end
+      endcase
+    endfunction
+
+    static function void dft4(longint in_re[4], longint in_im[4], output longint out_re[4],
+                              output longint out_im[4]);
+      longint re;
+      longint im;
+      for (int k = 0; k < 4; k++) begin
+        out_re[k] = 0;
+        out_im[k] = 0;
+        for (int m = 0; m < 4; m++) begin
+          rotate(in_re[m], in_im[m], m * k, re, im);
+          out_re[k] += re;
+          out_im[k] += im;
+        end
+      end
+    endfunction
+
+    static function void kernel(int radix, longint t_re[8], longint t_im[8], output longint y_re[8],
+                                output longint y_im[8]);
+      longint u_re[4], u_im[4], v_re[4], v_im[4];
+      longint even_re[4], even_im[4], odd_re[4], odd_im[4];
+      longint x, y;
+      y_re = '{default: 0};
+      y_im = '{default: 0};
+      case (radix)
+        2: begin
+          y_re[0] = t_re[0] + t_re[1];
+          y_im[0] = t_im[0] + t_im[1];
+          y_re[1] = t_re[0] - t_re[1];
+          y_im[1] = t_im[0] - t_im[1];
+        end
+        4: begin
+          for (int m = 0; m < 4; m++) begin
+            u_re[m] = t_re[m];
+            u_im[m] = t_im[m];
+          end
+          dft4(u_re, u_im, even_re, even_im);
+          for (int k = 0; k < 4; k++) begin
+            y_re[k] = even_re[k];
+            y_im[k] = even_im[k];
+          end
+        end
+        default: begin
+          for (int m = 0; m < 4; m++) begin
+            u_re[m] = t_re[m] + t_re[m+4];
+            u_im[m] = t_im[m] + t_im[m+4];
+            v_re[m] = t_re[m] - t_re[m+4];
+            v_im[m] = t_im[m] - t_im[m+4];
+          end
+
+          // rotations by W8, W8^2 and W8^3
+          x = v_re[1];
+          y = v_im[1];
+          v_re[1] = rnd(RotationK * (x + y), 16);
+          v_im[1] = rnd(RotationK * (y - x), 16);
+          x = v_re[2];
+          y = v_im[2];
+          v_re[2] = y;
+          v_im[2] = -x;
+          x = v_re[3];
+          y = v_im[3];
+          v_re[3] = rnd(RotationK * (y - x), 16);
+          v_im[3] = rnd(-RotationK * (x + y), 16);
+
+          dft4(u_re, u_im, even_re, even_im);
+          dft4(v_re, v_im, odd_re, odd_im);
+          for (int q = 0; q < 4; q++) begin
+            y_re[2*q]   = even_re[q];
+            y_im[2*q]   = even_im[q];
+            y_re[2*q+1] = odd_re[q];
+            y_im[2*q+1] = odd_im[q];
+          end
+        end
+      endcase
+    endfunction
+
+    static function int store_shift(int radix);
+      case (radix)
+        8: return 2;
+        4: return 1;
+        default: return 0;
+      endcase
+    endfunction
+
+    // The search stops at 5 without testing it, because a shift of 5 brings every 20-bit
+    // word and its negation within 16 bits.
+    protected static function int output_shift(longint high, longint low);
+      int shift;
+      for (shift = MinOutputShift; shift < MaxOutputShift; shift++) begin
+        if (sh(high, shift) <= SampleHigh && sh(low, shift) >= SampleLow) break;
+      end
+      return shift;
+    endfunction
+
+    // the arithmetic of a job that passed its checks
+    protected function void transform(ppl_ref_desc fields, bit [31:0] samples[],
+                                      ppl_ref_result result);
+      int unsigned size;
+      int passes;
+      int radices[];
+      int spans[];
+      longint a_re[], a_im[], b_re[], b_im[];
+      longint unsigned peak;
+      int exponent;
+      int shift;
+      int store;
+      int twiddle_index;
+      int group;
+      int twiddle_step;
+      int index;
+      int source;
+      int remainder;
+      longint t_re[8], t_im[8], y_re[8], y_im[8];
+      longint operand_re, operand_im;
+      longint c, d;
+      longint q_words[];
+      longint high, low;
+      longint out_i, out_q;
+      int unsigned largest;
+
+      size = 1 << fields.p2;
+      passes = (fields.p2 + 2) / 3;
+      sat_events = 0;
+
+      // radix list and spans
+      radices = new[passes];
+      spans = new[passes];
+      for (int p = 0; p < passes; p++) radices[p] = 8;
+      if (fields.p2 % 3 == 1) radices[0] = 2;
+      if (fields.p2 % 3 == 2) radices[0] = 4;
+      spans[0] = radices[0];
+      for (int p = 1; p < passes; p++) spans[p] = spans[p-1] * radices[p];
+
+      // load in digit-reversed order
+      a_re = new[size];
+      a_im = new[size];
+      b_re = new[size];
+      b_im = new[size];
+      peak = 0;
+      for (int t = 0; t < size; t++) begin
+        remainder = t;
+        source = 0;
+        for (int p = 0; p < passes; p++) begin
+          source += (remainder % radices[p]) * (size / spans[p]);
+          remainder /= radices[p];
+        end
+        a_re[t] = to_signed16(samples[source][15:0]);
+        a_im[t] = to_signed16(samples[source][31:16]);
+        if (fields.inverse) a_im[t] = -a_im[t];
+        peak |= mag(a_re[t]) | mag(a_im[t]);
+      end
+      exponent = 0;
+
+      // passes
+      for (int p = 0; p < passes; p++) begin
+        group = (p == 0) ? 1 : spans[p-1];
+        twiddle_step = TwiddlePoints / spans[p];
+        store = store_shift(radices[p]);
+        case (fields.mode)
+          ModeDynamic: begin
+            shift = bits(peak);
+            shift = (shift <= 17) ? shift - 17 : shift - 16;
+          end
+          ModeFixed: shift = int'(fields.pass_shift[3*p+:3]);
+          default: begin
+            shift = 0;
+            store = 0;
+          end
+        endcase
+
+        peak = 0;
+        for (int block = 0; block < size; block += spans[p]) begin
+          for (int j = 0; j < group; j++) begin
+            for (int m = 0; m < radices[p]; m++) begin
+              index = block + m * group + j;
+              operand_re = sat(sh(a_re[index], shift), OperandBits);
+              operand_im = sat(sh(a_im[index], shift), OperandBits);
+              twiddle_index = (m * j * twiddle_step) % TwiddlePoints;
+              c = twiddle_re[twiddle_index];
+              d = twiddle_im[twiddle_index];
+              t_re[m] = rnd(operand_re * c - operand_im * d, TwiddleFracBits);
+              t_im[m] = rnd(operand_re * d + operand_im * c, TwiddleFracBits);
+            end
+
+            kernel(radices[p], t_re, t_im, y_re, y_im);
+
+            for (int k = 0; k < radices[p]; k++) begin
+              index = block + k * group + j;
+              b_re[index] = sat(rnd(y_re[k], store), WordBits);
+              b_im[index] = sat(rnd(y_im[k], store), WordBits);
+              peak |= mag(b_re[index]) | mag(b_im[index]);
+            end
+          end
+        end
+
+        exponent += shift + store;
+        a_re = b_re;
+        a_im = b_im;
+        b_re = new[size];
+        b_im = new[size];
+      end
+
+      // q negated exactly for an inverse job
+      q_words = new[size];
+      high = a_re[0];
+      low = a_re[0];
+      for (int k = 0; k < size; k++) begin
+        q_words[k] = fields.inverse ? -a_im[k] : a_im[k];
+        if (a_re[k] > high) high = a_re[k];
+        if (a_re[k] < low) low = a_re[k];
+        if (q_words[k] > high) high = q_words[k];
+        if (q_words[k] < low) low = q_words[k];
+      end
+
+      // output shift
+      case (fields.mode)
+        ModeDynamic: shift = output_shift(high, low);
+        ModeFixed:   shift = int'(fields.out_shift);
+        default:     shift = 0;
+      endcase
+
+      // conversion
+      result.out = new[size];
+      largest = 0;
+      for (int k = 0; k < size; k++) begin
+        out_i = sat(sh(a_re[k], shift), SampleBits);
+        out_q = sat(sh(q_words[k], shift), SampleBits);
+        result.out[k] = {out_q[15:0], out_i[15:0]};
+        if (magnitude(out_i) > largest) largest = magnitude(out_i);
+        if (magnitude(out_q) > largest) largest = magnitude(out_q);
+      end
+
+      result.exponent = exponent + shift;
+      result.peak = largest;
+      result.sat_count = (sat_events > SatCountMax) ? SatCountMax : sat_events;
+    endfunction
+  endclass
+
+endpackage
+/* verilator lint_on UNUSEDPARAM */
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on DECLFILENAME */
