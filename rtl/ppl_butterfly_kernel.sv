@@ -1,0 +1,291 @@
+module ppl_butterfly_kernel
+  import ppl_pkg::*;
+#(
+    parameter int unsigned TermWidth = OperandWidth + 2,
+    parameter int unsigned SumWidth  = TermWidth + 4
+) (
+    input logic clk_i,
+
+    input ppl_radix_e                        radix_i,
+    input logic signed [      TermWidth-1:0] term_re_i    [NumLanes],
+    input logic signed [      TermWidth-1:0] term_im_i    [NumLanes],
+    input logic        [TwiddleFracBits-1:0] fraction_re_i[NumLanes],
+    input logic        [TwiddleFracBits-1:0] fraction_im_i[NumLanes],
+    input logic        [       NumLanes-1:0] exact_i,
+
+    // kernel outputs one stage after the last register, for the store step
+    output logic signed [SumWidth-1:0] sum_re_o[NumLanes],
+    output logic signed [SumWidth-1:0] sum_im_o[NumLanes]
+);
+
+  localparam int unsigned PairWidth = TermWidth + 1;
+  localparam int unsigned RotateWidth = PairWidth + 1;
+  localparam int unsigned LevelWidth = RotateWidth + 1;
+  localparam int unsigned HalfLanes = NumLanes / 2;
+  localparam int unsigned RotateDelay = 3;
+
+  typedef struct packed {
+    logic signed [TermWidth-1:0] im;
+    logic signed [TermWidth-1:0] re;
+  } term_t;
+
+  typedef struct packed {
+    logic signed [PairWidth-1:0] im;
+    logic signed [PairWidth-1:0] re;
+  } pair_t;
+
+  typedef struct packed {
+    logic signed [LevelWidth-1:0] im;
+    logic signed [LevelWidth-1:0] re;
+  } level_t;
+
+  typedef struct packed {
+    logic signed [SumWidth-1:0] im;
+    logic signed [SumWidth-1:0] re;
+  } sum_t;
+
+  function automatic logic signed [LevelWidth-1:0] level_add(
+      logic signed [LevelWidth-1:0] first, logic signed [LevelWidth-1:0] second, logic subtract);
+    return subtract ? first - second : first + second;
+  endfunction
+
+  function automatic logic signed [SumWidth-1:0] sum_add(
+      logic signed [LevelWidth-1:0] first, logic signed [LevelWidth-1:0] second, logic subtract);
+    return subtract ? SumWidth'(first) - SumWidth'(second) : SumWidth'(first) + SumWidth'(second);
+  endfunction
+
+  // tie correction of the twiddle products
+  term_t term[NumLanes];
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      term[lane].re = term_re_i[lane];
+      term[lane].im = term_im_i[lane];
+      if (!exact_i[lane] && fraction_re_i[lane] == '0) begin
+        term[lane].re[0] = 1'b0;
+      end
+      if (!exact_i[lane] && fraction_im_i[lane] == '0) begin
+        term[lane].im[0] = 1'b0;
+      end
+    end
+  end
+
+  // first level, legs m and m + 4 for radix 8 and lane pairs for radix 2
+  term_t sum_first[HalfLanes];
+  term_t difference_first[HalfLanes];
+  term_t second[HalfLanes];
+  pair_t u_q[HalfLanes];
+  pair_t v_q[HalfLanes];
+  ppl_radix_e radix_a_q;
+
+  always_comb begin
+    for (int unsigned leg = 0; leg < HalfLanes; leg++) begin
+      unique case (radix_i)
+        Radix8: begin
+          sum_first[leg] = term[leg];
+          difference_first[leg] = term[leg];
+          second[leg] = term[leg+HalfLanes];
+        end
+        Radix4: begin
+          sum_first[leg] = term[leg];
+          difference_first[leg] = term[leg+HalfLanes];
+          second[leg] = '0;
+        end
+        default: begin
+          sum_first[leg] = term[2*leg];
+          difference_first[leg] = term[2*leg];
+          second[leg] = term[2*leg+1];
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned leg = 0; leg < HalfLanes; leg++) begin
+      u_q[leg].re <= PairWidth'(sum_first[leg].re) + PairWidth'(second[leg].re);
+      u_q[leg].im <= PairWidth'(sum_first[leg].im) + PairWidth'(second[leg].im);
+      v_q[leg].re <= PairWidth'(difference_first[leg].re) - PairWidth'(second[leg].re);
+      v_q[leg].im <= PairWidth'(difference_first[leg].im) - PairWidth'(second[leg].im);
+    end
+    radix_a_q <= radix_i;
+  end
+
+  // eighth-turn rotations of v_1 and v_3
+  logic signed [RotateWidth-1:0] rotate_sum[2];
+  logic signed [RotateWidth-1:0] rotate_difference[2];
+  logic [TwiddleFracBits-1:0] rotate_sum_fraction[2];
+  logic [TwiddleFracBits-1:0] rotate_difference_fraction[2];
+
+  for (genvar index = 0; index < 2; index++) begin : gen_rotate
+    ppl_butterfly_rotate #(
+        .InputWidth (PairWidth),
+        .RotateWidth(RotateWidth)
+    ) u_rotate (
+        .clk_i                (clk_i),
+        .re_i                 (v_q[2*index+1].re),
+        .im_i                 (v_q[2*index+1].im),
+        .sum_o                (rotate_sum[index]),
+        .difference_o         (rotate_difference[index]),
+        .sum_fraction_o       (rotate_sum_fraction[index]),
+        .difference_fraction_o(rotate_difference_fraction[index])
+    );
+  end
+
+  // other values wait for the rotations
+  pair_t u_delay_q[RotateDelay][HalfLanes];
+  pair_t v_delay_q[RotateDelay][HalfLanes];
+  ppl_radix_e radix_delay_q[RotateDelay];
+
+  always_ff @(posedge clk_i) begin
+    u_delay_q[0] <= u_q;
+    v_delay_q[0] <= v_q;
+    radix_delay_q[0] <= radix_a_q;
+    for (int unsigned stage = 1; stage < RotateDelay; stage++) begin
+      u_delay_q[stage] <= u_delay_q[stage-1];
+      v_delay_q[stage] <= v_delay_q[stage-1];
+      radix_delay_q[stage] <= radix_delay_q[stage-1];
+    end
+  end
+
+  // tie correction of the rotations
+  logic signed [RotateWidth-1:0] rotated_sum[2];
+  logic signed [RotateWidth-1:0] rotated_difference[2];
+
+  always_comb begin
+    for (int unsigned index = 0; index < 2; index++) begin
+      rotated_sum[index] = rotate_sum[index];
+      rotated_difference[index] = rotate_difference[index];
+      if (rotate_sum_fraction[index] == '0) begin
+        rotated_sum[index][0] = 1'b0;
+      end
+      if (rotate_difference_fraction[index] == '0) begin
+        rotated_difference[index][0] = 1'b0;
+      end
+    end
+  end
+
+  // second level, radix-4 inputs u and v' or the radix-2 results passed on
+  ppl_radix_e radix_b;
+  pair_t u_b[HalfLanes];
+  pair_t v_b[HalfLanes];
+  logic signed [LevelWidth-1:0] first_re[2][HalfLanes];
+  logic signed [LevelWidth-1:0] first_im[2][HalfLanes];
+  logic signed [LevelWidth-1:0] second_re[2][HalfLanes];
+  logic signed [LevelWidth-1:0] second_im[2][HalfLanes];
+  logic subtract_re[2][HalfLanes];
+  logic subtract_im[2][HalfLanes];
+  level_t level_q[2][HalfLanes];
+  ppl_radix_e radix_c_q;
+
+  assign radix_b = radix_delay_q[RotateDelay-1];
+  assign u_b = u_delay_q[RotateDelay-1];
+  assign v_b = v_delay_q[RotateDelay-1];
+
+  always_comb begin
+    for (int unsigned side = 0; side < 2; side++) begin
+      for (int unsigned output_index = 0; output_index < HalfLanes; output_index++) begin
+        first_re[side][output_index] = '0;
+        first_im[side][output_index] = '0;
+        second_re[side][output_index] = '0;
+        second_im[side][output_index] = '0;
+        subtract_re[side][output_index] = 1'b0;
+        subtract_im[side][output_index] = 1'b0;
+      end
+    end
+
+    if (radix_b == Radix8 || radix_b == Radix4) begin
+      // a = x0 + x2, b = x0 - x2, c = x1 + x3, d = x1 - x3 on both sides
+      for (int unsigned output_index = 0; output_index < HalfLanes; output_index++) begin
+        first_re[0][output_index] = LevelWidth'(u_b[output_index/2].re);
+        first_im[0][output_index] = LevelWidth'(u_b[output_index/2].im);
+        second_re[0][output_index] = LevelWidth'(u_b[output_index/2+2].re);
+        second_im[0][output_index] = LevelWidth'(u_b[output_index/2+2].im);
+        subtract_re[0][output_index] = output_index[0];
+        subtract_im[0][output_index] = output_index[0];
+        subtract_re[1][output_index] = output_index[0];
+        subtract_im[1][output_index] = output_index[0];
+      end
+      if (radix_b == Radix8) begin
+        // v'2 = -i * v2 and v'3 = (difference, -sum) of v3
+        for (int unsigned output_index = 0; output_index < 2; output_index++) begin
+          first_re[1][output_index] = LevelWidth'(v_b[0].re);
+          first_im[1][output_index] = LevelWidth'(v_b[0].im);
+          second_re[1][output_index] = LevelWidth'(v_b[2].im);
+          second_im[1][output_index] = LevelWidth'(v_b[2].re);
+          subtract_im[1][output_index] = !output_index[0];
+          first_re[1][output_index+2] = LevelWidth'(rotated_sum[0]);
+          first_im[1][output_index+2] = LevelWidth'(rotated_difference[0]);
+          second_re[1][output_index+2] = LevelWidth'(rotated_difference[1]);
+          second_im[1][output_index+2] = LevelWidth'(rotated_sum[1]);
+          subtract_im[1][output_index+2] = !output_index[0];
+        end
+      end else begin
+        for (int unsigned output_index = 0; output_index < HalfLanes; output_index++) begin
+          first_re[1][output_index]  = LevelWidth'(v_b[output_index/2].re);
+          first_im[1][output_index]  = LevelWidth'(v_b[output_index/2].im);
+          second_re[1][output_index] = LevelWidth'(v_b[output_index/2+2].re);
+          second_im[1][output_index] = LevelWidth'(v_b[output_index/2+2].im);
+        end
+      end
+    end else begin
+      for (int unsigned output_index = 0; output_index < HalfLanes; output_index++) begin
+        first_re[0][output_index] = LevelWidth'(u_b[output_index].re);
+        first_im[0][output_index] = LevelWidth'(u_b[output_index].im);
+        first_re[1][output_index] = LevelWidth'(v_b[output_index].re);
+        first_im[1][output_index] = LevelWidth'(v_b[output_index].im);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned side = 0; side < 2; side++) begin
+      for (int unsigned output_index = 0; output_index < HalfLanes; output_index++) begin
+        level_q[side][output_index].re <= level_add(
+            first_re[side][output_index],
+            second_re[side][output_index],
+            subtract_re[side][output_index]
+        );
+        level_q[side][output_index].im <= level_add(
+            first_im[side][output_index],
+            second_im[side][output_index],
+            subtract_im[side][output_index]
+        );
+      end
+    end
+    radix_c_q <= radix_b;
+  end
+
+  // third level, y0 = a + c, y1 = b - i d, y2 = a - c, y3 = b + i d on each side
+  sum_t side_sum[2][HalfLanes];
+  sum_t lane_sum[NumLanes];
+
+  always_comb begin
+    for (int unsigned side = 0; side < 2; side++) begin
+      side_sum[side][0].re = sum_add(level_q[side][0].re, level_q[side][2].re, 1'b0);
+      side_sum[side][0].im = sum_add(level_q[side][0].im, level_q[side][2].im, 1'b0);
+      side_sum[side][2].re = sum_add(level_q[side][0].re, level_q[side][2].re, 1'b1);
+      side_sum[side][2].im = sum_add(level_q[side][0].im, level_q[side][2].im, 1'b1);
+      side_sum[side][1].re = sum_add(level_q[side][1].re, level_q[side][3].im, 1'b0);
+      side_sum[side][1].im = sum_add(level_q[side][1].im, level_q[side][3].re, 1'b1);
+      side_sum[side][3].re = sum_add(level_q[side][1].re, level_q[side][3].im, 1'b1);
+      side_sum[side][3].im = sum_add(level_q[side][1].im, level_q[side][3].re, 1'b0);
+    end
+  end
+
+  // output lanes
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      unique case (radix_c_q)
+        Radix8: lane_sum[lane] = side_sum[lane%2][lane/2];
+        Radix4: lane_sum[lane] = side_sum[lane/HalfLanes][lane%HalfLanes];
+        default: begin
+          lane_sum[lane].re = SumWidth'(level_q[lane%2][lane/2].re);
+          lane_sum[lane].im = SumWidth'(level_q[lane%2][lane/2].im);
+        end
+      endcase
+      sum_re_o[lane] = lane_sum[lane].re;
+      sum_im_o[lane] = lane_sum[lane].im;
+    end
+  end
+
+endmodule
