@@ -1,0 +1,139 @@
+class ppl_tb_env;
+  virtual ppl_tb_if vif;
+  longint unsigned seed;
+  ppl_tb_rand rng;
+  ppl_tb_mem mem;
+  ppl_tb_lite lite;
+  ppl_tb_scoreboard sb;
+  ppl_tb_sw sw;
+  ppl_tb_alloc alloc;
+  ppl_tb_gen gen;
+  longint unsigned dring_base;
+  longint unsigned cring_base;
+  longint unsigned release_cycle;
+
+  function new(virtual ppl_tb_if vif, longint unsigned seed);
+    this.vif  = vif;
+    this.seed = seed;
+    void'($value$plusargs("ERROR_LINES=%d", ppl_tb_log::print_limit));
+    rng = new(seed);
+    sb = new(seed);
+    mem = new(vif, rng.spawn());
+    lite = new(vif, rng.spawn());
+    sw = new(vif, lite, mem, sb);
+    alloc = new(40'h00_4000_0000 + 40'h100_0000 * rng.range(0, 255));
+    gen = new(rng.spawn(), mem, alloc);
+    mem.sb = sb;
+    sb.mem = mem;
+    // rings above 4 GiB so the HI registers matter
+    dring_base = 40'h5A_0000_0000 + 32 * longint'(rng.range(0, 1 << 20));
+    cring_base = 40'h6C_0000_0000 + 16 * longint'(rng.range(0, 1 << 20));
+  endfunction
+
+  // reset needs a falling edge at power-up, or flops that start random stay so until a clock
+  task start();
+    vif.rst_n = 1;
+    vif.lite_req_drive = '0;
+    vif.axi_rsp_drive = '0;
+    #(ResetAssertSkew);
+    vif.rst_n = 0;
+    fork
+      mem.run();
+      lite.run();
+    join_none
+    reset(8);
+  endtask
+
+  task cycles(int unsigned count);
+    repeat (count) @(posedge vif.clk);
+  endtask
+
+  // assertion off the clock edge, release just after an edge
+  task assert_reset();
+    @(posedge vif.clk);
+    #(ResetAssertSkew);
+    vif.rst_n = 0;
+  endtask
+
+  task release_reset();
+    @(posedge vif.clk);
+    #(ResetReleaseSkew);
+    vif.rst_n = 1;
+    release_cycle = vif.cycle + 1;
+  endtask
+
+  task reset(int unsigned length);
+    assert_reset();
+    cycles(length);
+    release_reset();
+  endtask
+
+  task setup_rings(int unsigned dring_log2, int unsigned cring_log2);
+    sw.setup(dring_base, dring_log2, cring_base, cring_log2);
+  endtask
+
+  function string summary();
+    string line;
+    line = $sformatf(
+        "%0d jobs and %0d samples checked, %0d bursts read, %0d written,",
+        sb.jobs_checked,
+        sb.samples_checked,
+        mem.reads_issued,
+        mem.writes_issued
+    );
+    line = {
+      line,
+      $sformatf(
+          " %0d R and %0d B errors sent, %0d records failed,",
+          mem.read_errors_sent,
+          mem.write_errors_sent,
+          sw.records_failed
+      )
+    };
+    line = {
+      line,
+      $sformatf(
+          " at most %0d reads and %0d writes outstanding", mem.max_reads_seen, mem.max_writes_seen
+      )
+    };
+    return line;
+  endfunction
+endclass
+
+virtual class ppl_tb_test;
+  string name;
+  ppl_tb_env env;
+  longint unsigned cycle_limit = 1_000_000;
+
+  function new(string name, ppl_tb_env env);
+    this.name = name;
+    this.env  = env;
+  endfunction
+
+  pure virtual task body();
+
+  function void fail_if(bit condition, string message);
+    if (condition) ppl_tb_log::error(message);
+  endfunction
+
+  task run();
+    longint unsigned started;
+    env.start();
+    started = env.vif.cycle;
+    fork
+      begin
+        env.cycles(int'(cycle_limit));
+        $display("%s: FAIL watchdog, no end after %0d cycles (%s)", name, cycle_limit,
+                 (ppl_tb_log::errors > 0) ? ppl_tb_log::first : "no earlier error");
+        $finish;
+      end
+    join_none
+    body();
+    env.sw.wait_idle();
+    if (env.sb.outstanding_jobs() != 0)
+      ppl_tb_log::error($sformatf("%0d jobs never completed", env.sb.outstanding_jobs()));
+    $display("%s: %s, %0d cycles", name, env.summary(), env.vif.cycle - started);
+    if (ppl_tb_log::errors == 0) $display("%s: PASS", name);
+    else $display("%s: FAIL %s", name, ppl_tb_log::first);
+  endtask
+endclass

@@ -1,0 +1,431 @@
+class ppl_tb_scoreboard;
+  ppl_tb_mem mem;
+  longint unsigned seed;
+
+  // rings as software set them up
+  longint unsigned dring_base;
+  longint unsigned cring_base;
+  int unsigned dring_log2;
+  int unsigned cring_log2;
+  bit [15:0] posted_limit;
+  bit [15:0] cring_cons;
+
+  ppl_tb_job all_jobs[$];
+  ppl_tb_job ring_jobs[$];
+  ppl_tb_job slot_owner[int unsigned];
+  int unsigned next_record;
+  ppl_tb_job record_pending[$];
+  int unsigned records_acked;
+  int unsigned records_checked;
+  int unsigned fetched_count;
+  int unsigned jobs_checked;
+  int unsigned samples_checked;
+
+  function new(longint unsigned seed);
+    this.seed = seed;
+  endfunction
+
+  function void clear_rings(longint unsigned dring_base, int unsigned dring_log2,
+                            longint unsigned cring_base, int unsigned cring_log2);
+    this.dring_base = dring_base;
+    this.dring_log2 = dring_log2;
+    this.cring_base = cring_base;
+    this.cring_log2 = cring_log2;
+    foreach (ring_jobs[k]) if (!ring_jobs[k].completed) ring_jobs[k].abandoned = 1;
+    ring_jobs.delete();
+    slot_owner.delete();
+    record_pending.delete();
+    posted_limit = 0;
+    cring_cons = 0;
+    next_record = 0;
+    records_acked = 0;
+    records_checked = 0;
+    fetched_count = 0;
+  endfunction
+
+  function void on_reset();
+    foreach (all_jobs[k]) if (!all_jobs[k].completed) all_jobs[k].abandoned = 1;
+    record_pending.delete();
+  endfunction
+
+  function longint unsigned dring_end();
+    return dring_base + (longint'(32) << dring_log2);
+  endfunction
+
+  function longint unsigned cring_end();
+    return cring_base + (longint'(16) << cring_log2);
+  endfunction
+
+  function void add(ppl_tb_job job);
+    job.number = ring_jobs.size();
+    job.check_error = job.checks();
+    job.next_read = job.src_low();
+    job.next_write = job.dst_low();
+    ring_jobs.push_back(job);
+    all_jobs.push_back(job);
+    slot_owner[job.index%(1<<dring_log2)] = job;
+  endfunction
+
+  function ppl_tb_job find_src(longint unsigned low, longint unsigned high);
+    foreach (all_jobs[k]) begin
+      ppl_tb_job job = all_jobs[k];
+      if (job.abandoned || job.completed) continue;
+      if (low < job.src_high() && high > job.src_low()) return job;
+    end
+    return null;
+  endfunction
+
+  function ppl_tb_job find_dst(longint unsigned low, longint unsigned high);
+    foreach (all_jobs[k]) begin
+      ppl_tb_job job = all_jobs[k];
+      if (job.abandoned || job.completed) continue;
+      if (low < job.dst_high() && high > job.dst_low()) return job;
+    end
+    return null;
+  endfunction
+
+  // bus hooks
+  function void on_ar(longint unsigned addr, int unsigned len, longint unsigned cycle);
+    longint unsigned high = addr + 16 * longint'(len + 1);
+    ppl_tb_job job;
+    if (addr >= dring_base && addr < dring_end()) begin
+      if (addr[4:0] != 0 || len % 2 != 1)
+        ppl_tb_log::error($sformatf(
+                          "descriptor fetch at 0x%010h len %0d splits a descriptor", addr, len));
+      if (high > dring_end())
+        ppl_tb_log::error($sformatf("descriptor fetch at 0x%010h runs past the ring end", addr));
+      for (longint unsigned slot_addr = addr; slot_addr < high; slot_addr += 32) begin
+        int unsigned slot = int'((slot_addr - dring_base) >> 5);
+        if (!slot_owner.exists(slot)) begin
+          ppl_tb_log::error($sformatf("fetch of descriptor slot %0d that was never posted", slot));
+          continue;
+        end
+        job = slot_owner[slot];
+        if (job.fetched || 16'(posted_limit - job.index) == 0 || 16'(posted_limit - job.index) > 16'h8000)
+          ppl_tb_log::error($sformatf("fetch of descriptor slot %0d beyond DRING_PROD", slot));
+      end
+      return;
+    end
+
+    job = find_src(addr, high);
+    if (job == null) begin
+      ppl_tb_log::error($sformatf(
+                        "read of 0x%010h len %0d outside every ring and active source", addr, len));
+      return;
+    end
+    if (high > job.src_high() || addr < job.src_low())
+      ppl_tb_log::error(
+          $sformatf(
+          "%s: read burst 0x%010h len %0d leaves the source span", job.describe(), addr, len));
+    if (!job.fetched)
+      ppl_tb_log::error($sformatf("%s: load before its descriptor", job.describe()));
+    if (!job.may_read())
+      ppl_tb_log::error(
+          $sformatf(
+          "%s: read issued for a rejected job (code %0d)", job.describe(), job.final_error()));
+    if (job.load_error && cycle > job.load_error_cycle + LoadStopGrace)
+      ppl_tb_log::error($sformatf(
+                        "%s: read burst %0d cycles after the load error",
+                        job.describe(),
+                        cycle - job.load_error_cycle
+                        ));
+    if (job.desc.src_stride == 1 && !burst_in_order(addr, len, job.next_read, job.src_high()))
+      ppl_tb_log::error($sformatf(
+                        "%s: read burst 0x%010h len %0d, expected the one at 0x%010h",
+                        job.describe(),
+                        addr,
+                        len,
+                        job.next_read
+                        ));
+    job.next_read = high;
+    job.read_beats += len + 1;
+  endfunction
+
+  // stride-1 bursts go up through the span, each to the next 256-byte boundary
+  static function bit burst_in_order(longint unsigned addr, int unsigned len,
+                                     longint unsigned expected, longint unsigned span_end);
+    longint unsigned boundary = ((addr >> 8) + 1) << 8;
+    longint unsigned burst_end = (boundary < span_end) ? boundary : span_end;
+    return addr == expected && addr + 16 * longint'(len + 1) == burst_end;
+  endfunction
+
+  function void on_r(longint unsigned addr, logic [1:0] resp, longint unsigned cycle);
+    ppl_tb_job job;
+    if (addr >= dring_base && addr < dring_end()) begin
+      int unsigned slot = int'((addr - dring_base) >> 5);
+      if (!slot_owner.exists(slot)) return;
+      job = slot_owner[slot];
+      if (!job.fetched) fetched_count++;
+      job.fetched = 1;
+      if (resp != RespOkay) job.fetch_error = 1;
+      return;
+    end
+    if (resp == RespOkay) return;
+    job = find_src(addr, addr + 16);
+    if (job == null) return;
+    if (!job.load_error) job.load_error_cycle = cycle;
+    job.load_error = 1;
+  endfunction
+
+  function void on_aw(longint unsigned addr, int unsigned len, longint unsigned cycle);
+    longint unsigned high = addr + 16 * longint'(len + 1);
+    ppl_tb_job job;
+    if (addr >= cring_base && addr < cring_end()) begin
+      int unsigned slot = int'((addr - cring_base) >> 4);
+      int unsigned size = 1 << cring_log2;
+      if (len != 0) ppl_tb_log::error($sformatf("record write with len %0d", len));
+      if (next_record >= ring_jobs.size() || ring_jobs[next_record].abandoned) begin
+        ppl_tb_log::error($sformatf("record write to slot %0d with no job due", slot));
+        return;
+      end
+      job = ring_jobs[next_record];
+      if (slot != job.number % size)
+        ppl_tb_log::error($sformatf("%s: record written to slot %0d", job.describe(), slot));
+      if (16'(job.number - cring_cons) >= 16'(size))
+        ppl_tb_log::error($sformatf(
+                          "%s: record written while the ring was full (CRING_CONS %0d)",
+                          job.describe(),
+                          cring_cons
+                          ));
+      if (job.out_aw_beats != job.out_b_beats)
+        ppl_tb_log::error(
+            $sformatf("%s: record written before every output response returned", job.describe()));
+      if (job.may_write() && job.out_aw_beats != job.beats())
+        ppl_tb_log::error($sformatf(
+                          "%s: record after %0d of %0d output beats",
+                          job.describe(),
+                          job.out_aw_beats,
+                          job.beats()
+                          ));
+      job.record_written = 1;
+      record_pending.push_back(job);
+      next_record++;
+      return;
+    end
+
+    job = find_dst(addr, high);
+    if (job == null) begin
+      ppl_tb_log::error(
+          $sformatf("write of 0x%010h len %0d outside every ring and active output", addr, len));
+      return;
+    end
+    if (high > job.dst_high() || addr < job.dst_low())
+      ppl_tb_log::error(
+          $sformatf(
+          "%s: write burst 0x%010h len %0d leaves the output span", job.describe(), addr, len));
+    if (!job.may_write())
+      ppl_tb_log::error(
+          $sformatf(
+          "%s: output written for a failed job (code %0d)", job.describe(), job.final_error()));
+    if (job.record_written)
+      ppl_tb_log::error($sformatf("%s: output written after its record", job.describe()));
+    if (job.desc.dst_stride == 1 && !burst_in_order(addr, len, job.next_write, job.dst_high()))
+      ppl_tb_log::error($sformatf(
+                        "%s: write burst 0x%010h len %0d, expected the one at 0x%010h",
+                        job.describe(),
+                        addr,
+                        len,
+                        job.next_write
+                        ));
+    job.next_write = high;
+    job.out_aw_beats += len + 1;
+  endfunction
+
+  function void on_b(longint unsigned addr, int unsigned len, logic [1:0] resp,
+                     longint unsigned cycle);
+    ppl_tb_job job;
+    if (addr >= cring_base && addr < cring_end()) begin
+      if (record_pending.size() == 0) return;
+      job = record_pending.pop_front();
+      job.record_b_cycle = cycle;
+      job.record_error = resp != RespOkay;
+      records_acked++;
+      return;
+    end
+    job = find_dst(addr, addr + 16);
+    if (job == null) return;
+    job.out_b_beats += len + 1;
+    if (resp != RespOkay) job.drain_error = 1;
+  endfunction
+
+  // strobes only on whole samples of the job, and on every byte of a record
+  function void on_data(longint unsigned addr, int unsigned len, logic [StrobeWidth-1:0] strb[$]);
+    bit record = addr >= cring_base && addr < cring_end();
+    ppl_tb_job job = record ? null : find_dst(addr, addr + 16);
+    for (int unsigned beat = 0; beat <= len; beat++) begin
+      for (int unsigned lane = 0; lane < 4; lane++) begin
+        longint unsigned word = addr + 16 * beat + 4 * lane;
+        logic [3:0] mask = strb[beat][4*lane+:4];
+        bit sample = 0;
+        if (job != null) begin
+          longint unsigned pitch = 4 * longint'(job.desc.dst_stride);
+          sample = word >= job.dst_low() && word < job.dst_high() && pitch != 0 &&
+              (word - job.dst_low()) % pitch == 0;
+        end
+        if (mask != 4'hF && (record || mask != 0))
+          ppl_tb_log::error($sformatf("strobes %b on the word at 0x%010h", mask, word));
+        if (mask != 0 && !record && !sample)
+          ppl_tb_log::error($sformatf("strobes set on 0x%010h, which holds no output sample", word
+                            ));
+      end
+    end
+  endfunction
+
+  function void prediction(ppl_tb_job job);
+    if (job.predicted) return;
+    job.samples.delete();
+    for (int unsigned n = 0; n < job.span_size(); n++)
+    job.samples.push_back(mem.read_word(job.src_sample_addr(n)));
+    ppl_tb_predict::run(job);
+    job.predicted = 1;
+  endfunction
+
+  // software found record number `number`, good or failed
+  function void check_record(int unsigned number, bit failed, bit [127:0] bits);
+    ppl_cpl_t record = bits;
+    ppl_tb_job job;
+    ppl_err_e code;
+    bit valid_result;
+    string who;
+
+    if (number >= ring_jobs.size()) begin
+      ppl_tb_log::error($sformatf(
+                        "record %0d found but only %0d jobs posted", number, ring_jobs.size()));
+      return;
+    end
+    job = ring_jobs[number];
+    who = job.describe();
+    if (job.completed) ppl_tb_log::error($sformatf("%s: record consumed twice", who));
+    job.completed   = 1;
+    job.record_bits = bits;
+    records_checked++;
+
+    if (!job.record_written) begin
+      ppl_tb_log::error($sformatf("%s: record seen before its write", who));
+      return;
+    end
+    if (failed) begin
+      if (!job.record_error)
+        ppl_tb_log::error($sformatf("%s: record slot not updated though the write was OKAY", who));
+      return;
+    end
+    if (job.record_error) begin
+      ppl_tb_log::error($sformatf("%s: failed record write still changed the slot", who));
+      return;
+    end
+
+    prediction(job);
+    code = job.final_error();
+    valid_result = code == ErrNone || code == ErrDrain;
+    compare(who, "PHASE", record.phase, !number[cring_log2]);
+    compare(who, "ERROR", record.error, code);
+    if (code != ErrFetch) compare(who, "TAG", record.tag, job.desc.tag);
+    compare(who, "DESC_INDEX", record.desc_index, job.index);
+    compare(who, "EXPONENT", record.exponent, valid_result ? job.exponent : 0);
+    compare(who, "PEAK", record.peak, valid_result ? job.peak : 0);
+    compare(who, "SAT_COUNT", record.sat_count, valid_result ? job.sat_count : 0);
+    compare(who, "reserved bits", {record.reserved_phase, record.reserved0, record.reserved1}, 0);
+    compare(who, "word 3", record.reserved3, 0);
+    if (valid_result && job.desc.mode == ModeDynamic)
+      compare(who, "dynamic SAT_COUNT", record.sat_count, 0);
+
+    if (valid_result) check_output(job, record);
+    else check_untouched(job);
+    jobs_checked++;
+  endfunction
+
+  function void compare(string who, string field, longint value, longint expected);
+    if (value != expected)
+      ppl_tb_log::error($sformatf("%s: %s is %0d, expected %0d", who, field, value, expected));
+  endfunction
+
+  function void check_output(ppl_tb_job job, ppl_cpl_t record);
+    int unsigned largest = 0;
+    if (job.read_beats != job.beats())
+      ppl_tb_log::error(
+          $sformatf(
+          "%s: %0d input beats read, expected %0d", job.describe(), job.read_beats, job.beats()));
+    for (int unsigned k = 0; k < job.span_size(); k++) begin
+      longint unsigned addr = job.dst_sample_addr(k);
+      longint unsigned key = addr >> 2;
+      ppl_sample_t seen;
+      ppl_sample_t want = job.expected[k];
+      if (mem.offered(addr) != 1 || mem.offered_mask[key] != 4'hF) begin
+        ppl_tb_log::error($sformatf(
+                          "%s: output sample %0d written %0d times with strobes %b",
+                          job.describe(),
+                          k,
+                          mem.offered(
+                              addr
+                          ),
+                          mem.offered_mask.exists(
+                              key
+                          ) ? mem.offered_mask[key] : 4'b0
+                          ));
+        return;
+      end
+      seen = mem.offered_data[key];
+      if (seen != want) begin
+        string line = $sformatf(
+            "mismatch: size %0d %s mode %0d seed %0d sample %0d expected (%0d, %0d) seen (%0d, %0d)",
+            job.full_size(),
+            job.desc.inverse ? "inverse" : "forward",
+            int'(job.desc.mode),
+            seed,
+            k,
+            int'(want.i),
+            int'(want.q),
+            int'(seen.i),
+            int'(seen.q)
+        );
+        if (!ppl_tb_log::mismatch_printed) $display("%s", line);
+        ppl_tb_log::mismatch_printed = 1;
+        ppl_tb_log::error($sformatf("%s: %s", job.describe(), line));
+        return;
+      end
+      if (magnitude(seen.i) > largest) largest = magnitude(seen.i);
+      if (magnitude(seen.q) > largest) largest = magnitude(seen.q);
+      samples_checked++;
+    end
+    if (record.peak != largest)
+      ppl_tb_log::error(
+          $sformatf("%s: PEAK %0d but the output peak is %0d", job.describe(), record.peak, largest
+          ));
+  endfunction
+
+  static function int unsigned magnitude(logic signed [15:0] value);
+    return (value < 0) ? int'(-int'(value)) : int'(value);
+  endfunction
+
+  function void check_untouched(ppl_tb_job job);
+    int unsigned written = 0;
+    if (job.final_error() != ErrLoad && job.read_beats != 0)
+      ppl_tb_log::error(
+          $sformatf("%s: %0d input beats read for a rejected job", job.describe(), job.read_beats));
+    if (job.dst_high() > (longint'(1) << AddrWidth)) return;
+    for (int unsigned k = 0; k < job.span_size(); k++)
+    if (mem.offered(job.dst_sample_addr(k)) != 0) written++;
+    if (written != 0)
+      ppl_tb_log::error($sformatf(
+                        "%s: %0d output words written for a failed job", job.describe(), written));
+  endfunction
+
+  // output still in memory, for jobs that completed before a reset
+  function void recheck(ppl_tb_job job);
+    if (!job.completed || job.final_error() != ErrNone) return;
+    for (int unsigned k = 0; k < job.span_size(); k++) begin
+      longint unsigned addr = job.dst_sample_addr(k);
+      if (mem.read_word(addr) != mem.offered_data[addr>>2]) begin
+        ppl_tb_log::error($sformatf("%s: output sample %0d changed after reset", job.describe(), k
+                          ));
+        return;
+      end
+    end
+  endfunction
+
+  function int unsigned outstanding_jobs();
+    int unsigned count = 0;
+    foreach (ring_jobs[k]) if (!ring_jobs[k].completed && !ring_jobs[k].abandoned) count++;
+    return count;
+  endfunction
+endclass

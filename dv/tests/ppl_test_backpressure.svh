@@ -1,0 +1,66 @@
+class ppl_test_backpressure extends ppl_tb_test;
+  function new(ppl_tb_env env);
+    super.new("backpressure", env);
+  endfunction
+
+  // one error response somewhere in the phase, for the scoreboard to account for
+  function void inject(ppl_tb_rand knob, ppl_tb_job jobs[$]);
+    ppl_tb_job job = jobs[knob.range(0, jobs.size()-1)];
+    longint unsigned addr;
+    ppl_tb_fault fault;
+    case (knob.range(
+        0, 3
+    ))
+      0: begin
+        addr  = job.src_sample_addr(knob.range(0, job.span_size() - 1)) & ~longint'(15);
+        fault = new(0, addr, addr + 16);
+      end
+      1: begin
+        addr  = job.dst_low() + 16 * knob.range(0, job.beats() - 1);
+        fault = new(1, addr, addr + 16);
+      end
+      2: begin
+        addr  = env.cring_base + 16 * knob.range(0, (1 << env.sw.cring_log2) - 1);
+        fault = new(1, addr, addr + 16);
+      end
+      default: begin
+        addr  = env.dring_base + 32 * knob.range(0, (1 << env.sw.dring_log2) - 1);
+        fault = new(0, addr, addr + 32);
+      end
+    endcase
+    fault.resp = knob.chance(50) ? RespSlvErr : RespDecErr;
+    env.mem.add_fault(fault);
+  endfunction
+
+  task body();
+    ppl_tb_rand knob = env.rng.spawn();
+    for (int unsigned phase = 0; phase < 40; phase++) begin
+      ppl_tb_job jobs[$];
+      int unsigned count = knob.range(4, 14);
+
+      // new rings, bus timing and software habits every phase
+      env.mem.set_random(knob);
+      env.lite.max_delay = knob.range(0, 6);
+      env.setup_rings(knob.range(1, 5), knob.range(1, 5));
+      env.sw.find = ppl_tb_find_e'(knob.range(0, 2));
+      env.sw.enable(env.sw.find == FindByIrq, 0);
+      env.sw.cons_batch  = knob.range(1, 4);
+      env.sw.consume_gap = knob.chance(20) ? knob.range(1, 200) : 0;
+      for (int unsigned k = 0; k < count; k++) begin
+        if (knob.chance(10))
+          jobs.push_back(env.gen.rejected(knob.chance(50) ? "mode" : "precoding"));
+        else if (knob.chance(20)) jobs.push_back(env.gen.random_legal());
+        else jobs.push_back(env.gen.small_legal());
+      end
+      if (knob.chance(30)) inject(knob, jobs);
+      env.sw.run_jobs(jobs, knob.range(1, 8));
+      $display(
+          "backpressure: phase %0d, %0d jobs, rings %0d/%0d, latency %0d..%0d, ready %0d/%0d/%0d, valid %0d/%0d",
+          phase, count, env.sw.dring_log2, env.sw.cring_log2, env.mem.latency_min,
+          env.mem.latency_max, env.mem.ar_ready_pct, env.mem.aw_ready_pct, env.mem.w_ready_pct,
+          env.mem.r_valid_pct, env.mem.b_valid_pct);
+    end
+    fail_if(env.lite.order_count[1] == 0 || env.lite.order_count[2] == 0,
+            "register writes never had AW and W apart");
+  endtask
+endclass

@@ -1,0 +1,153 @@
+class ppl_test_reset extends ppl_tb_test;
+  function new(ppl_tb_env env);
+    super.new("reset", env);
+  endfunction
+
+  task check_reset_values(logic [31:0] ctrl);
+    env.sw.expect_reg(RegCtrl, ctrl);
+    env.sw.expect_reg(RegStatus, 32'h2);
+    env.sw.expect_reg(RegDringBaseLo, 0);
+    env.sw.expect_reg(RegDringSize, 4);
+    env.sw.expect_reg(RegDringProd, 0);
+    env.sw.expect_reg(RegDringCons, 0);
+    env.sw.expect_reg(RegCringSize, 4);
+    env.sw.expect_reg(RegCringProd, 0);
+    env.sw.expect_reg(RegCringCons, 0);
+    env.sw.expect_reg(RegIrqStatus, 0);
+    env.sw.expect_reg(RegErrStatus, 0);
+    env.sw.expect_reg(RegErrCount, 0);
+  endtask
+
+  // reset with jobs queued, at one of four moments
+  task reset_in_flight(int unsigned round);
+    ppl_tb_job jobs[$];
+    ppl_tb_lite_txn first = new();
+    int unsigned writes_before = env.mem.writes_issued;
+    int unsigned sizes[$] = '{12, 11, 10, 12, 9, 12, 8, 11};
+    int unsigned random_moment = env.rng.range(0, 20000);
+    string moment;
+    bit reached = 0;
+
+    env.setup_rings(4, (round % 4 == 2) ? 1 : 4);
+    env.sw.enable(1, 1);
+    foreach (sizes[k]) env.sw.post(env.gen.legal(sizes[k], env.rng.chance(50)));
+    env.sw.kick();
+
+    for (int unsigned wait_cycles = 0; wait_cycles < 200000 && !reached; wait_cycles++) begin
+      env.cycles(1);
+      case (round % 4)
+        0: begin
+          moment = "with output under way and reads outstanding";
+          reached = env.mem.writes_issued > writes_before + round * 8 &&
+              env.mem.read_outstanding() > 0;
+        end
+        1: begin
+          moment  = "during the first descriptor fetch";
+          reached = env.sb.fetched_count == 0 && env.mem.read_outstanding() > 0;
+        end
+        2: begin
+          moment  = "with the completion ring full";
+          reached = env.sb.records_acked == 2 && wait_cycles > 20000;
+        end
+        default: begin
+          moment  = "at a random cycle";
+          reached = wait_cycles == random_moment;
+        end
+      endcase
+    end
+    fail_if(!reached, $sformatf("round %0d never reached the moment to reset %s", round, moment));
+    $display("reset: round %0d resets %s, %0d reads and %0d writes outstanding, %0d records", round,
+             moment, env.mem.read_outstanding(), env.mem.write_outstanding(), env.sb.records_acked);
+
+    // a register read cut short by the reset
+    if (round % 3 == 2) begin
+      ppl_tb_lite_txn cut = new();
+      cut.addr = RegStatus;
+      env.lite.post(cut);
+      env.cycles(env.rng.range(0, 2));
+    end
+    env.assert_reset();
+
+    // an access offered together with the reset release
+    first.write = round[0];
+    first.addr  = round[0] ? RegCtrl : RegId;
+    first.data  = 32'h6;
+    first.eager = 1;
+    env.lite.post(first);
+    env.cycles(env.rng.range(2, 6));
+    fail_if(env.mem.read_outstanding() != 0 || env.mem.write_outstanding() != 0,
+            "memory port kept bursts through reset");
+    env.release_reset();
+    while (!first.done) env.cycles(1);
+    fail_if(first.accept_cycle != env.release_cycle, $sformatf(
+            "first access accepted in cycle %0d, reset ended before cycle %0d",
+            first.accept_cycle,
+            env.release_cycle
+            ));
+    fail_if(first.resp != RespOkay, "first access after reset failed");
+    if (!first.write)
+      fail_if(first.rdata != IdValue, $sformatf("ID read 0x%08h after reset", first.rdata));
+    check_reset_values(round[0] ? 32'h6 : 32'h0);
+
+    // fresh jobs on fresh rings
+    env.setup_rings(3, 3);
+    env.sw.enable();
+    for (int unsigned k = 0; k < 5; k++) jobs.push_back(env.gen.random_legal());
+    env.sw.run_jobs(jobs, 2);
+  endtask
+
+  // clear ENABLE, wait for IDLE, then reset with the memory kept
+  task quiesce_then_reset();
+    ppl_tb_job jobs[$];
+    ppl_tb_job again[$];
+    logic [31:0] value;
+    int unsigned fetched;
+
+    env.setup_rings(5, 5);
+    env.sw.enable();
+    for (int unsigned k = 0; k < 20; k++) begin
+      jobs.push_back(env.gen.legal(env.rng.range(9, 12), env.rng.chance(50)));
+      env.sw.post(jobs[k]);
+      if (k == 3) env.sw.kick();
+    end
+    env.cycles(env.rng.range(1500, 4000));
+    env.sw.kick();
+    env.cycles(env.rng.range(0, 60));
+    env.sw.disable_engine();
+    env.sw.wait_idle();
+    env.sw.read_reg(RegDringCons, value);
+    fetched = value[15:0];
+    $display("reset: quiesced with %0d of %0d descriptors fetched", fetched, jobs.size());
+    fail_if(fetched == 0 || fetched == jobs.size(), "quiesce did not split the queue");
+    env.sw.expect_reg(RegCringProd, fetched);
+
+    // every fetched job has its record, the rest are never touched
+    while (env.sw.consumed != fetched) begin
+      int unsigned handled;
+      env.sw.producer_pass(handled);
+      if (handled == 0) break;
+    end
+    fail_if(env.sw.consumed != fetched, "records missing after STATUS.IDLE");
+    for (int unsigned k = fetched; k < jobs.size(); k++) jobs[k].abandoned = 1;
+
+    env.reset(4);
+    check_reset_values(0);
+    for (int unsigned k = 0; k < fetched; k++) env.sb.recheck(jobs[k]);
+
+    // the unfetched descriptors run after reset
+    env.setup_rings(4, 4);
+    env.sw.enable();
+    for (int unsigned k = fetched; k < jobs.size(); k++) begin
+      ppl_tb_job job = new();
+      job.desc = jobs[k].desc;
+      job.stimulus = jobs[k].stimulus;
+      again.push_back(job);
+    end
+    env.sw.run_jobs(again);
+  endtask
+
+  task body();
+    for (int unsigned round = 0; round < 10; round++) reset_in_flight(round);
+    quiesce_then_reset();
+  endtask
+endclass

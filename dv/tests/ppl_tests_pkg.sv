@@ -1,0 +1,96 @@
+package ppl_tests_pkg;
+  import ppl_pkg::*;
+  import ppl_tb_pkg::*;
+
+  `include "ppl_test_fft_sizes.svh"
+  `include "ppl_test_size_switch.svh"
+  `include "ppl_test_corners.svh"
+  `include "ppl_test_conjugate.svh"
+  `include "ppl_test_backpressure.svh"
+  `include "ppl_test_rejected.svh"
+  `include "ppl_test_read_error.svh"
+  `include "ppl_test_drain_error.svh"
+  `include "ppl_test_record_error.svh"
+  `include "ppl_test_ring_full.svh"
+  `include "ppl_test_reset.svh"
+  `include "ppl_test_regs.svh"
+  `include "ppl_test_perf.svh"
+  `include "ppl_test_file.svh"
+
+  function automatic ppl_tb_test create(string name, ppl_tb_env env);
+    ppl_test_fft_sizes fft_sizes;
+    ppl_test_size_switch size_switch;
+    ppl_test_corners corners;
+    ppl_test_conjugate conjugate;
+    ppl_test_backpressure backpressure;
+    ppl_test_rejected rejected;
+    ppl_test_read_error read_error;
+    ppl_test_drain_error drain_error;
+    ppl_test_record_error record_error;
+    ppl_test_ring_full ring_full;
+    ppl_test_reset reset;
+    ppl_test_regs regs;
+    ppl_test_perf perf;
+    ppl_test_file file;
+    case (name)
+      "fft_sizes": begin
+        fft_sizes = new(env);
+        return fft_sizes;
+      end
+      "size_switch": begin
+        size_switch = new(env);
+        return size_switch;
+      end
+      "corners": begin
+        corners = new(env);
+        return corners;
+      end
+      "conjugate": begin
+        conjugate = new(env);
+        return conjugate;
+      end
+      "backpressure": begin
+        backpressure = new(env);
+        return backpressure;
+      end
+      "rejected": begin
+        rejected = new(env);
+        return rejected;
+      end
+      "read_error": begin
+        read_error = new(env);
+        return read_error;
+      end
+      "drain_error": begin
+        drain_error = new(env);
+        return drain_error;
+      end
+      "record_error": begin
+        record_error = new(env);
+        return record_error;
+      end
+      "ring_full": begin
+        ring_full = new(env);
+        return ring_full;
+      end
+      "reset": begin
+        reset = new(env);
+        return reset;
+      end
+      "regs": begin
+        regs = new(env);
+        return regs;
+      end
+      "perf": begin
+        perf = new(env);
+        return perf;
+      end
+      "file": begin
+        file = new(env);
+        return file;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage

@@ -1,0 +1,74 @@
+TOP_BUILD ?= build/top
+TOP_BIN := $(TOP_BUILD)/Vppl_tb_top
+TOP_JOBS ?= 8
+TOP_TB_FILES := \
+	dv/tb/ppl_ref_pkg.sv \
+	dv/tb/ppl_tb_if.sv \
+	dv/tb/ppl_tb_pkg.sv \
+	dv/tests/ppl_tests_pkg.sv \
+	dv/tb/ppl_tb_top.sv
+TOP_TB_DEPS := $(TOP_TB_FILES) $(wildcard dv/tb/ppl_tb_*.svh dv/tests/*.svh)
+TOP_RTL_FILES := $(shell cat rtl/ppl_fft_top.f)
+TOP_FILE_CASE := dv/tests/cases/file_jobs.txt
+
+# test:seed, one run each
+TOP_CASES := \
+	fft_sizes:101 \
+	fft_sizes:201 \
+	size_switch:102 \
+	size_switch:202 \
+	size_switch:302 \
+	corners:103 \
+	conjugate:104 \
+	backpressure:105 \
+	backpressure:205 \
+	backpressure:305 \
+	backpressure:405 \
+	backpressure:505 \
+	backpressure:605 \
+	rejected:106 \
+	rejected:206 \
+	read_error:107 \
+	read_error:207 \
+	read_error:307 \
+	drain_error:108 \
+	drain_error:208 \
+	record_error:109 \
+	record_error:209 \
+	ring_full:110 \
+	ring_full:210 \
+	reset:111 \
+	reset:211 \
+	reset:311 \
+	regs:112 \
+	perf:113 \
+	file:114
+
+TOP_TESTS += test-top
+
+.PHONY: build-top test-top
+
+build-top: $(TOP_BIN)
+
+# WIDTH: testbench arithmetic mixes int, longint and descriptor field widths
+$(TOP_BIN): rtl/ppl_fft_top.f $(TOP_RTL_FILES) $(TOP_TB_DEPS)
+	verilator --binary --timing --assert -j 0 --timescale 1ns/1ps -Wno-WIDTH \
+		--x-assign unique --x-initial unique \
+		-Idv/tb -Idv/tests -f rtl/ppl_fft_top.f $(TOP_TB_FILES) \
+		--top-module ppl_tb_top --Mdir $(TOP_BUILD) -o Vppl_tb_top
+
+# every run starts the design from random register contents, seeded like the test
+# a run that stops without its result line reports the simulator's first error instead
+test-top: build-top
+	@rm -f $(TOP_BUILD)/*.result
+	@printf '%s\n' $(TOP_CASES) | xargs -P $(TOP_JOBS) -n 1 sh -c ' \
+		name=$${0%%:*}; seed=$${0##*:}; run=$(TOP_BUILD)/$$name.$$seed; \
+		./$(TOP_BIN) +TEST=$$name +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+			+IN=$(TOP_FILE_CASE) +OUT=$$run.out > $$run.log 2>&1; \
+		result=$$(grep -E "^$$name: (PASS|FAIL)" $$run.log | tail -n 1); \
+		[ -n "$$result" ] || result="$$name: FAIL $$(grep -m 1 -E "%Error|error" $$run.log)"; \
+		echo "$$result (seed $$seed)" | tee $$run.result'
+	@passed=$$(cat $(TOP_BUILD)/*.result | grep -c ': PASS '); \
+	failed=$$(cat $(TOP_BUILD)/*.result | grep -vc ': PASS '); \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
