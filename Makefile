@@ -33,7 +33,7 @@ test: $(UNIT_TESTS) $(TOP_TESTS)
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -p 'read_slang -DSYNTHESIS --top $(TOP) $(shell cat $(RTL_LIST)); read_liberty -lib $(MACRO_LIBS); tcl syn/elab.tcl'
+	yosys -q -l $(BUILD)/elab/yosys.log -p 'read_liberty -lib $(MACRO_LIBS); read_slang -DSYNTHESIS --top $(TOP) $(shell cat $(RTL_LIST)); tcl syn/elab.tcl'
 	@echo "elab: no latch, loop, undriven or multiply driven net in $(TOP)"
 
 clean:

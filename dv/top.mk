@@ -6,6 +6,7 @@ TOP_TB_FILES := \
 	dv/tb/ppl_tb_if.sv \
 	dv/tb/ppl_tb_pkg.sv \
 	dv/tests/ppl_tests_pkg.sv \
+	dv/tb/ppl_tb_perf_monitor.sv \
 	dv/tb/ppl_tb_top.sv
 TOP_TB_DEPS := $(TOP_TB_FILES) $(wildcard dv/tb/ppl_tb_*.svh dv/tests/*.svh)
 TOP_RTL_FILES := $(shell cat rtl/ppl_fft_top.f)
@@ -70,5 +71,8 @@ test-top: build-top
 		echo "$$result (seed $$seed)" | tee $$run.result'
 	@passed=$$(cat $(TOP_BUILD)/*.result | grep -c ': PASS '); \
 	failed=$$(cat $(TOP_BUILD)/*.result | grep -vc ': PASS '); \
+	grep -h '^perf' $(TOP_BUILD)/perf.*.log; \
+	budget=$$(grep -h '^perf budget' $(TOP_BUILD)/perf.*.log); \
+	echo "$$budget" | grep -q ': 0 violations' || failed=$$((failed + 1)); \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0

@@ -76,7 +76,10 @@ module ppl_fft_top
   logic             [   BufferWidth-1:0] load_release_buffer;
   logic                                  drain_release_valid;
   logic             [   BufferWidth-1:0] drain_release_buffer;
+  // read only by the assertions below
+  /* verilator lint_off UNUSEDSIGNAL */
   logic             [    NumBuffers-1:0] buffer_free;
+  /* verilator lint_on UNUSEDSIGNAL */
   ppl_port_t                             load_write;
   ppl_port_t                             compute_read;
   ppl_rdata_t                            compute_rdata;

@@ -11,6 +11,10 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 export SYNTH_HIERARCHICAL = 1
 
+# yosys reads the twiddle table as a 1024 x 17 ROM per port and maps it to logic, which the
+# default limit for flop memories would refuse
+export SYNTH_MEMORY_MAX_BITS = 17408
+
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
