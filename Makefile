@@ -7,6 +7,8 @@ TOP := ppl_fft_top
 RTL_LIST := rtl/ppl_fft_top.f
 MACRO_LIBS := $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_256x32.lib $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram_512x8.lib)
 
+.DEFAULT_GOAL := all
+
 UNIT_TESTS :=
 TOP_TESTS :=
 

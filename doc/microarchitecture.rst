@@ -102,4 +102,32 @@ Pipeline latency
    * - pass turnaround, last read of a pass to first read of the next
      - 14
 
+The butterfly's stages are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 1
+     - operand shift, convergent rounding and clamp to 18 bits
+   * - 2
+     - twiddle products as 18 x 9 partial products
+   * - 3
+     - partial products summed with the rounding half, rnd(., 16)
+   * - 4
+     - first radix-2 level (u and v)
+   * - 5
+     - rotation sums x + y and y - x
+   * - 6, 7
+     - products with K = 46341 and their rounding
+   * - 8
+     - first radix-4 level
+   * - 9
+     - second radix-4 level with the store rounding and clamp to 20 bits
+   * - 10
+     - saturation count and output register
+
+Each convergent rounding adds the half in the add that precedes it and clears the lowest result bit on an exact tie, so rounding costs no stage of its own.
+
 The turnaround is ``PoolReadLatency`` + ``ButterflyLatency`` + 1, because a read may follow the last write of the previous pass by one cycle. The shift of the next pass is needed only at the butterfly input, three cycles after that first read, and ``ppl_bfp`` presents it one cycle after the last write, so the peak logic adds nothing to the turnaround. Consecutive jobs have no gap in compute, because the next job's first pass reads its own loaded buffer.

@@ -1,6 +1,8 @@
 ACCURACY_BUILD := $(BUILD)/accuracy
 ACCURACY_SCRIPT := dv/accuracy/ppl_accuracy.py
 
+TOP_TESTS += accuracy
+
 .PHONY: accuracy accuracy-model
 
 accuracy: build-top

@@ -1,0 +1,80 @@
+#!/usr/bin/env bash
+# usage: dv/mutants/draw.sh <count> <seed>, run from the repository root
+set -euo pipefail
+
+count=$1
+seed=$2
+table=dv/mutants/mutants.tsv
+here=$(dirname "$0")
+tab=$'\t'
+work=$(mktemp -d)
+trap 'rm -rf "$work"' EXIT
+
+# yes <seed> as the random source gives a visibly patterned shuffle, so the bytes come from
+# AES in counter mode keyed by the seed, as the coreutils manual suggests
+seeded() {
+  local key=$1
+  shift
+  shuf --random-source=<(openssl enc -aes-256-ctr -md sha256 -pass pass:"$key" -nosalt \
+    < /dev/zero 2> /dev/null) "$@"
+}
+
+# class, unit and test by file
+classify() {
+  case $(basename "$1" .sv) in
+    ppl_regs | ppl_job_queue* | ppl_completion* | ppl_fifo) echo "control front test-front" ;;
+    ppl_dma*) echo "control dma test-dma" ;;
+    ppl_plan | ppl_addr_gen) echo "control addr test-addr" ;;
+    ppl_bank_map | ppl_digit_reverse) echo "datapath addr test-addr" ;;
+    ppl_buffer_pool_bank | ppl_sram_sp | ppl_drain_convert | ppl_drain_peak) echo "datapath buffers test-buffers" ;;
+    ppl_buffer_pool | ppl_load* | ppl_drain) echo "control buffers test-buffers" ;;
+    # the output shift is built only by the drain test and the range only by the compute test
+    ppl_bfp_out_shift) echo "datapath buffers test-buffers" ;;
+    ppl_bfp_range) echo "datapath compute test-compute" ;;
+    ppl_twiddle* | ppl_butterfly* | ppl_bfp*) echo "datapath datapath test-datapath" ;;
+    ppl_compute*) echo "control compute test-compute" ;;
+  esac
+}
+
+# candidate sites, leaving out lines already in the table
+sources=$(ls rtl/*.sv | grep -v -e ppl_pkg.sv -e ppl_twiddle_rom_pkg.sv -e ppl_fft_top.sv)
+python3 "$here/mutate.py" sites $sources > "$work/sites"
+if [ -f "$table" ]; then
+  awk -F '\t' '$1 != "id" { print $4 "\t" $5 }' "$table" | sort -u > "$work/used"
+else
+  : > "$work/used"
+fi
+cut -f 1,2 "$work/sites" | sort -u -t "$tab" -k1,1 -k2,2n | grep -v -x -F -f "$work/used" \
+  > "$work/lines" || true
+
+for file in $sources; do
+  read -r class _ <<< "$(classify "$file")"
+  if [ -z "$class" ]; then
+    echo "draw.sh: $file belongs to no unit" >&2
+    exit 1
+  fi
+  grep -F "$file$tab" "$work/lines" >> "$work/$class" || true
+done
+
+# half of the draw is control logic, and an odd count gives control the extra row
+control=$(( (count + 1) / 2 ))
+{
+  seeded "$seed" -n "$control" "$work/control"
+  seeded "$seed" -n "$(( count - control ))" "$work/datapath"
+} > "$work/drawn"
+
+if [ -f "$table" ]; then
+  last=$(awk -F '\t' '$1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
+else
+  last=0
+  printf 'id\tunit\tclass\tfile\tline\told\tnew\ttest\tstatus\n'
+fi
+
+# one fault per line, picked uniformly among the sites of that line
+while IFS=$'\t' read -r file line; do
+  last=$((last + 1))
+  read -r class unit test <<< "$(classify "$file")"
+  pick=$(awk -F '\t' -v file="$file" -v line="$line" '$1 == file && $2 == line' "$work/sites" | seeded "$seed $file $line" -n 1)
+  IFS=$'\t' read -r _ _ old new <<< "$pick"
+  printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\tdrawn\n' "$last" "$unit" "$class" "$file" "$line" "$old" "$new" "$test"
+done < "$work/drawn"
