@@ -53,6 +53,7 @@ build-top: $(TOP_BIN)
 
 # WIDTH: testbench arithmetic mixes int, longint and descriptor field widths
 $(TOP_BIN): rtl/ppl_fft_top.f $(TOP_RTL_FILES) $(TOP_TB_DEPS)
+	@mkdir -p $(TOP_BUILD)
 	verilator --binary --timing --assert -j 0 --timescale 1ns/1ps -Wno-WIDTH \
 		--x-assign unique --x-initial unique \
 		-Idv/tb -Idv/tests -f rtl/ppl_fft_top.f $(TOP_TB_FILES) \

@@ -9,7 +9,7 @@ synth:
 	@mkdir -p $(SYN_WORK)
 	$(SYN_FLOW) synth
 	LIB_FILES="$$($(SYN_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
-	NETLIST=$(SYN_WORK)/results/asap7/poplar_fft/base/1_synth.v \
+	DATABASE=$(SYN_WORK)/results/asap7/poplar_fft/base/1_synth.odb \
 	SDC=$(abspath syn/ppl_fft_top.sdc) \
 	openroad -no_init -exit syn/report.tcl | tee $(SYN_WORK)/timing.txt
 	@grep -q '^synth: worst slack' $(SYN_WORK)/timing.txt

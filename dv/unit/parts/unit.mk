@@ -1,0 +1,26 @@
+PARTS_BUILD := build/parts
+PARTS_SEEDS := 1 2
+PARTS_SOURCES := \
+  rtl/ppl_pkg.sv \
+  rtl/ppl_bfp_range.sv \
+  rtl/ppl_bfp_out_shift.sv \
+  rtl/ppl_drain_peak.sv \
+  dv/unit/parts/tb_parts.sv
+
+.PHONY: test-parts
+test-parts:
+	mkdir -p $(PARTS_BUILD)
+	verilator --binary --timing --assert -Wno-fatal -Mdir $(PARTS_BUILD)/obj \
+	  --top-module tb_parts -o tb_parts $(PARTS_SOURCES) > $(PARTS_BUILD)/build.log 2>&1 \
+	  || { cat $(PARTS_BUILD)/build.log; exit 1; }
+	for seed in $(PARTS_SEEDS); do \
+	  log=$(PARTS_BUILD)/tb_parts_$$seed.log; \
+	  $(PARTS_BUILD)/obj/tb_parts +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    > $$log 2>&1; \
+	  status=$$?; \
+	  grep -v '^- ' $$log; \
+	  test $$status -eq 0 || exit 1; \
+	  grep -v '^- ' $$log | tail -n 1 | grep -Eq '^[0-9]+ passed, 0 failed$$' || exit 1; \
+	done
+
+UNIT_TESTS += test-parts
