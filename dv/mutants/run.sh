@@ -35,8 +35,12 @@ run_one() {
       grep -E -q -e '^%Error: (Exiting due to|Internal Error|Command Failed)' -e '^%Error: .* exited with' \
         -e '^[^ ]+\.(cpp|h):[0-9]+:[0-9]+: (fatal )?error:'; then
       result="build error"
-    else
+    elif grep -E -q -e '[0-9]+ passed, [1-9][0-9]* failed' -e 'Assertion failed' -e 'FAIL' \
+      -e '[Ww]atchdog' -e 'Verilog \$stop' -e '\$fatal' "$log"; then
       result=killed
+    else
+      # a failure that no test reported, such as a tool or file error, is never a kill
+      result="no verdict"
     fi
 
     # the objects run to a few hundred megabytes per mutant, while the sources and the log are kept
@@ -49,6 +53,29 @@ run_one() {
   [ "$where" = "$line" ] || where="$where (was $line)"
   printf '%s\t%s\n' "$id" "$result" > "$out/$id.result"
   printf '%s %s %s %s:%s %s\n' "$id" "$unit" "$test" "$file" "$where" "$result"
+}
+
+# a row marked equivalent is proved by eqy in place of its test
+prove_one() {
+  local id=$1 unit=$2 file=$3 line=$4
+  local work=$out/$id log=$out/$id.log result rc
+
+  rm -rf "$work" "$log"
+  JOBS=$build_jobs timeout -k 30 "$limit" "$here/equiv.sh" "$table" "$id" "$work" > "$log" 2>&1
+  rc=$?
+  if [ "$rc" -eq 0 ]; then
+    result=proven
+  elif [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
+    result=timeout
+  else
+    result="not proven"
+  fi
+
+  # the partitions of a proof run to about a hundred megabytes, while the .eqy file and the log are kept
+  [ "$result" = proven ] && rm -rf "$work/eqy"
+
+  printf '%s\t%s\n' "$id" "$result" > "$out/$id.result"
+  printf '%s %s eqy %s:%s %s\n' "$id" "$unit" "$file" "$line" "$result"
 }
 
 if [ ! -f "$table" ]; then
@@ -79,7 +106,11 @@ while IFS=$'\t' read -r id unit class file line old new test status; do
   done
   rm -f "$out/$id.result"
   ids+=("$id")
-  run_one "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test" < /dev/null &
+  if [ "${status%% *}" = equivalent ]; then
+    prove_one "$id" "$unit" "$file" "$line" < /dev/null &
+  else
+    run_one "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test" < /dev/null &
+  fi
 done < "$table"
 wait
 
@@ -87,7 +118,8 @@ wait
 passed=0
 failed=0
 for id in "${ids[@]}"; do
-  if [ "$(cut -f 2 "$out/$id.result" 2> /dev/null)" = killed ]; then
+  result=$(cut -f 2 "$out/$id.result" 2> /dev/null)
+  if [ "$result" = killed ] || [ "$result" = proven ]; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))

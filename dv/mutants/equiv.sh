@@ -1,0 +1,78 @@
+#!/usr/bin/env bash
+# usage: dv/mutants/equiv.sh <table> <id> <work folder>, run from the repository root
+set -euo pipefail
+
+table=$1
+id=$2
+work=$3
+here=$(dirname "$0")
+export TMPDIR=/tmp
+
+row=$(awk -F '\t' -v id="$id" '$1 == id' "$table")
+if [ -z "$row" ]; then
+  echo "equiv.sh: no row $id in $table" >&2
+  exit 1
+fi
+IFS=$'\t' read -r _ _ _ file line old new _ <<< "$row"
+module=$(sed -n -E 's/^module[[:space:]]+([A-Za-z_][A-Za-z0-9_$]*).*/\1/p' "$file" | head -n 1)
+if [ -z "$module" ]; then
+  echo "equiv.sh: $file defines no module" >&2
+  exit 1
+fi
+
+# mutated copy
+rm -rf "$work"
+mkdir -p "$work"
+work=$(cd "$work" && pwd)
+mutant=$work/$(basename "$file")
+cp "$file" "$mutant"
+if ! python3 "$here/mutate.py" apply "$mutant" "$line" "$old" "$new" > /dev/null; then
+  echo "equiv.sh: line $line of $file is gone" >&2
+  exit 1
+fi
+
+# sources the module needs, packages first
+slang --quiet --top "$module" -DSYNTHESIS rtl/*.sv --Mmodule "$work/sources.txt" --depfile-trim
+gold=("$PWD/rtl/ppl_pkg.sv" "$PWD/rtl/ppl_twiddle_rom_pkg.sv")
+gate=("${gold[@]}")
+while read -r source; do
+  case $source in
+    rtl/ppl_pkg.sv | rtl/ppl_twiddle_rom_pkg.sv) ;;
+    "$file")
+      gold+=("$PWD/$source")
+      gate+=("$mutant")
+      ;;
+    *)
+      gold+=("$PWD/$source")
+      gate+=("$PWD/$source")
+      ;;
+  esac
+done < "$work/sources.txt"
+
+# The sat strategy skips a partition that holds a memory, so case tables that proc turns into
+# ROMs are mapped to logic first. A pass is an induction proof and holds for every cycle, while
+# the depth only bounds the search and an induction that has not closed by then fails.
+cat > "$work/$id.eqy" << EOF
+[gold]
+read_slang -DSYNTHESIS --top $module ${gold[*]}
+prep -top $module
+memory_map
+
+[gate]
+read_slang -DSYNTHESIS --top $module ${gate[*]}
+prep -top $module
+memory_map
+
+[strategy sat]
+use sat
+depth 20
+EOF
+
+# proven only when eqy passes and says so
+if eqy -f -j "${JOBS:-$(nproc)}" -d "$work/eqy" "$work/$id.eqy" | tee "$work/eqy.log" &&
+  grep -q 'Successfully proved designs equivalent' "$work/eqy.log"; then
+  echo "$id: $module proven equivalent"
+else
+  echo "$id: $module not proven equivalent, see $work/eqy" >&2
+  exit 1
+fi

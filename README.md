@@ -45,10 +45,10 @@ The interface, register map, descriptor and record layouts, and the exact arithm
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with NumPy, and the OpenROAD flow in `$FLOW_HOME` for synthesis.
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
-This is the command that CI runs through `.ci/run`. `make test` runs the unit testbenches under `dv/unit/`, the reference model's self-check, every top-level test with its fixed seed and the accuracy run. Other targets are `make accuracy`, `make accuracy-model`, `make mutants` and `make synth`.
+This is the command that CI runs through `.ci/run`. `make test` runs the unit testbenches under `dv/unit/`, the reference model's self-check, every top-level test with its fixed seed and the accuracy run. `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks that its test fails. Other targets are `make accuracy`, `make accuracy-model` and `make synth`.
 
 ## Measured results
 
@@ -61,8 +61,11 @@ This is the command that CI runs through `.ci/run`. `make test` runs the unit te
 | pass turnaround, last read to first read | 14 cycles | 15 cycles | `make test-top` (perf) |
 | four 4,096-point FFTs, doorbell to the fourth record's B, 100-cycle memory | 10,661 cycles | none stated for this run | `make test-top` (perf) |
 | gap in compute between jobs already loaded | none (1 cycle from last read to first read) | none | `make test-top` (perf) |
+| worst setup slack after synthesis, slow corner, 1,627.6 ps clock, before placement | +249 ps | 0 ps or more | `make synth` |
+| cells after synthesis, including 96 SRAM macros | 277,005 | none | `make synth` |
+| area after synthesis | 63,609 um^2 | none | `make synth` |
 
-Synthesis figures are listed under known issues until `make synth` has run to the end.
+The synthesis figures come from the stock OpenROAD flow with ideal clocks and no wires, and the asynchronous reset is left untimed until placement, so they are not sign-off figures.
 
 ## Known issues
 
