@@ -57,7 +57,7 @@ This is the command that CI runs through `.ci/run`. `make test` runs the unit te
 | Gaussian SQNR, 12 dB below full scale, lowest job per size | 81.5 dB (512 forward) to 85.6 dB (128 forward) | 76 dB | `make accuracy` |
 | bin-centred full-scale tone SQNR, lowest | 97.6 dB | 70 dB | `make accuracy` |
 | half-bin full-scale tone SQNR, for information | 63.6 dB at 4,096 points to 73.5 dB at 512 points | none | `make accuracy` |
-| Parseval ratio, Gaussian jobs | within 1 +/- 1.2e-5 | 1 +/- 3.2e-4 | `make accuracy` |
+| Parseval ratio, Gaussian jobs | within 1 +/- 6.0e-6 | 1 +/- 3.2e-4 | `make accuracy` |
 | pass turnaround, last read to first read | 14 cycles | 15 cycles | `make test-top` (perf) |
 | four 4,096-point FFTs, doorbell to the fourth record's B, 100-cycle memory | 10,661 cycles | none stated for this run | `make test-top` (perf) |
 | gap in compute between jobs already loaded | none (1 cycle from last read to first read) | none | `make test-top` (perf) |
@@ -78,3 +78,4 @@ The synthesis figures come from the stock OpenROAD flow with ideal clocks and no
 - The drain takes one job at a time and leaves about 20 idle cycles between jobs.
 - The load supports only power-of-two sizes at stride 1 and two contexts. Eight 128-point loads at 100-cycle latency take about 73 cycles each.
 - `make pnr` is not set up, and no gate-level simulation has been run.
+- Two planted faults of `dv/mutants/mutants.tsv` are waived (m10 and m29), each with its reason in the table. Three more (m15, m23, m26) are proved equivalent by eqy instead of being caught by a test.
