@@ -54,11 +54,11 @@ This is the command that CI runs through `.ci/run`. `make test` runs the unit te
 
 | figure | result | target | make target |
 |---|---|---|---|
-| Gaussian SQNR, 12 dB below full scale, lowest job per size | 81.5 dB (512 forward) to 85.6 dB (128 forward) | 76 dB | `make accuracy` |
+| Gaussian SQNR, 12 dB below full scale, lowest job per size | 81.5 dB (512 forward) to 85.7 dB (2,048 forward) | 76 dB | `make accuracy` |
 | bin-centred full-scale tone SQNR, lowest | 97.6 dB | 70 dB | `make accuracy` |
 | half-bin full-scale tone SQNR, for information | 63.6 dB at 4,096 points to 73.5 dB at 512 points | none | `make accuracy` |
 | Parseval ratio, Gaussian jobs | within 1 +/- 6.0e-6 | 1 +/- 3.2e-4 | `make accuracy` |
-| pass turnaround, last read to first read | 14 cycles | 15 cycles | `make test-top` (perf) |
+| pass turnaround, last read to first read | 14 cycles | 15 cycles (budget of the plan) | `make test-top` (perf) |
 | four 4,096-point FFTs, doorbell to the fourth record's B, 100-cycle memory | 10,661 cycles | none stated for this run | `make test-top` (perf) |
 | gap in compute between jobs already loaded | none (1 cycle from last read to first read) | none | `make test-top` (perf) |
 | worst setup slack after synthesis, slow corner, 1,627.6 ps clock, before placement | +249 ps | 0 ps or more | `make synth` |
