@@ -21,13 +21,6 @@ module ppl_bfp
     output logic signed [ShiftWidth-1:0] shift_o
 );
 
-  localparam int signed OperandTop = OperandWidth - 1;
-  localparam logic signed [ShiftWidth-1:0] MinShift = -ShiftWidth'(OperandTop);
-
-  function automatic logic [PeakWidth-1:0] magnitude(logic signed [WordWidth-1:0] value);
-    return PeakWidth'(value ^ (value >>> (WordWidth - 1)));
-  endfunction
-
   // peak of this group joined to the running peak
   logic [PeakWidth-1:0] group_peak;
   logic [PeakWidth-1:0] pass_peak;
@@ -37,37 +30,15 @@ module ppl_bfp
     group_peak = '0;
     for (int unsigned lane = 0; lane < NumLanes; lane++) begin
       if (lane_valid_i[lane]) begin
-        group_peak |= magnitude(data_i[lane].i) | magnitude(data_i[lane].q);
+        group_peak |= word_magnitude(data_i[lane].i) | word_magnitude(data_i[lane].q);
       end
     end
     pass_peak = running_q | group_peak;
   end
 
-  // shift from the leading one, b - 17 up to b = 17 and b - 16 above
-  logic signed [ShiftWidth-1:0] dynamic_shift;
-
-  always_comb begin
-    dynamic_shift = MinShift;
-    for (int signed position = 0; position < PeakWidth; position++) begin
-      if (pass_peak[position]) begin
-        if (position < OperandTop) begin
-          dynamic_shift = ShiftWidth'(position + 1 - OperandTop);
-        end else begin
-          dynamic_shift = ShiftWidth'(position + 2 - OperandTop);
-        end
-      end
-    end
-  end
-
   logic signed [ShiftWidth-1:0] next_shift;
 
-  always_comb begin
-    unique case (mode_i)
-      ModeDynamic: next_shift = dynamic_shift;
-      ModeFixed: next_shift = ShiftWidth'(fixed_shift_i);
-      default: next_shift = '0;
-    endcase
-  end
+  assign next_shift = operand_shift(mode_i, fixed_shift_i, pass_peak);
 
   // the group after a last one already belongs to the next pass
   logic pass_end;
@@ -93,6 +64,7 @@ module ppl_bfp
   end
 
 `ifndef SYNTHESIS
+  localparam logic signed [ShiftWidth-1:0] MinShift = -ShiftWidth'(OperandWidth - 1);
   localparam logic signed [ShiftWidth-1:0] MaxShift = ShiftWidth'(7);
 
   a_peak_after_last :

@@ -33,12 +33,10 @@ module ppl_compute
   localparam int unsigned JobCountWidth = $clog2(ResultDepth + 1);
   localparam int unsigned NumGenerators = 2;
   localparam int unsigned TwiddleStage = PoolReadLatency - TwiddleLatency;
-  localparam int unsigned PeakBitsWidth = $clog2(PeakWidth + 1);
   localparam int unsigned OutstandingWidth = 2;
   localparam int unsigned FixedShiftWidth = 3;
   localparam int unsigned StoreShiftWidth = 2;
   localparam int unsigned SatSumWidth = SatWidth + 1;
-  localparam int unsigned DynamicLimit = OperandWidth - 1;
 
   typedef logic [NumLanes-1:0][IndexWidth-1:0] lane_index_t;
   typedef logic [NumTwiddlePorts-1:0][TwiddleIndexWidth-1:0] twiddle_index_t;
@@ -81,30 +79,6 @@ module ppl_compute
     ppl_job_t  job;
     ppl_plan_t plan;
   } track_t;
-
-  // shift of a job's first pass
-  function automatic logic signed [ShiftWidth-1:0] first_shift(
-      input ppl_mode_e mode, input logic [FixedShiftWidth-1:0] fixed_shift,
-      input logic [PeakWidth-1:0] peak);
-    logic [PeakBitsWidth-1:0] width;
-    width = '0;
-    for (int unsigned i = 0; i < PeakWidth; i++) begin
-      if (peak[i]) begin
-        width = PeakBitsWidth'(i + 1);
-      end
-    end
-    unique case (mode)
-      ModeDynamic: begin
-        if (width <= PeakBitsWidth'(DynamicLimit)) begin
-          first_shift = ShiftWidth'(int'(width) - int'(DynamicLimit));
-        end else begin
-          first_shift = ShiftWidth'(int'(width) - int'(DynamicLimit) + 1);
-        end
-      end
-      ModeFixed: first_shift = ShiftWidth'(fixed_shift);
-      default:   first_shift = '0;
-    endcase
-  endfunction
 
   // job in the sequencer
   logic                                   job_accept;
@@ -272,7 +246,7 @@ module ppl_compute
         job_dst_q <= spare_q;
         job_pass_q <= '0;
         job_last_pass_q <= PassWidth'(loaded_i.plan.num_passes - 1'b1);
-        job_shift_q <= first_shift(
+        job_shift_q <= operand_shift(
             loaded_i.job.mode, loaded_i.plan.passes[0].fixed_shift, loaded_i.peak
         );
         spare_valid_q <= 1'b0;

@@ -316,14 +316,10 @@ module ppl_load
     );
   end
 
-  function automatic logic [PeakWidth-1:0] mag(logic signed [WordWidth-1:0] value);
-    return value[PeakWidth-1:0] ^ {PeakWidth{value[WordWidth-1]}};
-  endfunction
-
   always_comb begin
     s2_mag = '0;
     for (int j = 0; j < BeatSamples; j++) begin
-      s2_mag = s2_mag | mag(s2_word_q[j].i) | mag(s2_word_q[j].q);
+      s2_mag = s2_mag | word_magnitude(s2_word_q[j].i) | word_magnitude(s2_word_q[j].q);
     end
   end
 

@@ -216,7 +216,7 @@ package ppl_pkg;
   } ppl_plan_t;
 
   typedef struct packed {
-    ppl_job_t job;
+    ppl_job_t  job;
     ppl_plan_t plan;
   } ppl_planned_t;
 
@@ -290,7 +290,7 @@ package ppl_pkg;
   } ppl_lane_t;
 
   typedef struct packed {
-    logic [BufferWidth-1:0] buffer;
+    logic [BufferWidth-1:0]   buffer;
     ppl_lane_t [NumLanes-1:0] lanes;
   } ppl_port_t;
 
@@ -365,13 +365,13 @@ package ppl_pkg;
   } axi_req_t;
 
   typedef struct packed {
-    logic aw_ready;
-    logic w_ready;
+    logic   aw_ready;
+    logic   w_ready;
     axi_b_t b;
-    logic b_valid;
-    logic ar_ready;
+    logic   b_valid;
+    logic   ar_ready;
     axi_r_t r;
-    logic r_valid;
+    logic   r_valid;
   } axi_rsp_t;
 
   // AXI4-Lite slave
@@ -381,7 +381,7 @@ package ppl_pkg;
   } lite_ax_t;
 
   typedef struct packed {
-    logic [LiteDataWidth-1:0] data;
+    logic [LiteDataWidth-1:0]   data;
     logic [LiteDataWidth/8-1:0] strb;
   } lite_w_t;
 
@@ -424,5 +424,31 @@ package ppl_pkg;
   localparam int unsigned ButterflyLatency = 10;
   localparam int unsigned ButterflySatWidth = 6;
   localparam int unsigned RangeLatency = 5;
+
+  // one's-complement magnitude of a stored word component, whose leading one gives its bits
+  function automatic logic [PeakWidth-1:0] word_magnitude(input logic signed [WordWidth-1:0] value);
+    return value[PeakWidth-1:0] ^ {PeakWidth{value[WordWidth-1]}};
+  endfunction
+
+  // operand shift of a pass from the peak of the words it reads, b - 17 up to b = 17, b - 16 above
+  function automatic logic signed [ShiftWidth-1:0] operand_shift(
+      input ppl_mode_e mode, input logic [2:0] fixed_shift, input logic [PeakWidth-1:0] peak);
+    logic signed [ShiftWidth-1:0] dynamic_shift;
+    dynamic_shift = -ShiftWidth'(OperandWidth - 1);
+    for (int position = 0; position < PeakWidth; position++) begin
+      if (peak[position]) begin
+        if (position < OperandWidth - 1) begin
+          dynamic_shift = ShiftWidth'(position + 2 - OperandWidth);
+        end else begin
+          dynamic_shift = ShiftWidth'(position + 3 - OperandWidth);
+        end
+      end
+    end
+    unique case (mode)
+      ModeDynamic: return dynamic_shift;
+      ModeFixed: return ShiftWidth'(fixed_shift);
+      default: return '0;
+    endcase
+  endfunction
 
 endpackage
