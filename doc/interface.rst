@@ -423,10 +423,24 @@ All values are integers and every operation below is exact unless it is one of t
 
 Operators act on each of I and Q separately. A word is a pair of 20-bit signed components.
 
-Pass schedule
-~~~~~~~~~~~~~
+Groups and storage
+~~~~~~~~~~~~~~~~~~
 
-For N = 2^P2 with P2 from 7 to 12, the radix list r_0 ... r_(P-1) has P = ceil(P2 / 3) entries. r_0 is 2 when P2 mod 3 = 1, 4 when P2 mod 3 = 2 and 8 when P2 mod 3 = 0, and every later entry is 8.
+A size N = 2^P2 * 3^P3 * 5^P5 is split into the coprime groups N2 = 2^P2, N3 = 3^P3 and N5 = 5^P5 by the Good-Thomas mapping, so the transform becomes a three-dimensional DFT of N2 x N3 x N5 points with no twiddle factors between the groups. A group of one point has no passes. Power-of-two sizes are the case N3 = N5 = 1.
+
+Each group g has its own radix list r_0 ... r_(P_g - 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - radices
+   * - 2
+     - ceil(P2 / 3) entries. r_0 is 2 when P2 mod 3 = 1, 4 when P2 mod 3 = 2 and 8 when P2 mod 3 = 0, and every later entry is 8
+   * - 3
+     - P3 entries of 3
+   * - 5
+     - P5 entries of 5
 
 .. list-table::
    :header-rows: 1
@@ -445,30 +459,129 @@ For N = 2^P2 with P2 from 7 to 12, the radix list r_0 ... r_(P-1) has P = ceil(P
      - 4, 8, 8, 8
    * - 4,096
      - 8, 8, 8, 8
+   * - 12
+     - 4, 3
+   * - 60
+     - 4, 3, 5
+   * - 1,536
+     - 2, 8, 8, 3
+   * - 2,916
+     - 4, 3, 3, 3, 3, 3, 3
+   * - 3,240
+     - 8, 3, 3, 3, 3, 5
 
-Let L_(-1) = 1 and L_p = L_(p-1) * r_p, so L_(P-1) = N. A storage index t is written with digits d_p in [0, r_p) as t = sum of d_p * L_(p-1). Its digit reversal is rev(t) = sum of d_p * N / L_p.
+Inside group g, let L_(-1) = 1 and L_p = L_(p-1) * r_p, so L_(P_g - 1) = N_g. A local index t_g = sum of d_p * L_(p-1), with digits d_p in [0, r_p), has the digit reversal rev_g(t_g) = sum of d_p * N_g / L_p.
+
+Array A holds N words at storage indices t = t2 + N2 * t3 + N2 * N3 * t5, with t2 < N2, t3 < N3 and t5 < N5. The job runs the passes of the 2-group, then those of the 3-group, then those of the 5-group, so its pass list is the three radix lists in that order, and pass p of the job uses field p of ``PASS_SHIFT`` in fixed mode.
 
 Load
 ~~~~
 
-The load forms A_0[t] from input sample n = rev(t). With x[n] = (xi, xq), the word is (xi, xq) for a forward job and (xi, -xq) for an inverse job, sign-extended to 20 bits, exactly. E starts at 0.
+With c_g the inverse of N / N_g modulo N_g (c_g = 0 for a group of one point), input sample n has the group indices n_g = (n * c_g) mod N_g. The load forms A_0[t] from sample n where t_g = rev_g^-1(n_g) for each group, that is rev_2(t2) = n2, rev_3(t3) = n3 and rev_5(t5) = n5. With x[n] = (xi, xq), the word is (xi, xq) for a forward job and (xi, -xq) for an inverse job, sign-extended to 20 bits, exactly. E starts at 0.
+
+For a power-of-two size c_2 = 1, so A_0[t] is sample rev_2(t).
 
 Pass p
 ~~~~~~
 
-Pass p reads array A_p and writes A_(p+1), with r = r_p, G = L_(p-1) and the pass shift s_p. For every block start b = 0, L_p, 2 * L_p, ... and every j from 0 to G-1 it forms one butterfly.
+Pass p belongs to group g with radix r = r_q, where q is its position in the group's list. It reads array A_p, writes A_(p+1) and uses the pass shift s_p. Write a storage index as t = t_low + S * (t_g + N_g * t_high), with the group stride S = 1 for the 2-group, N2 for the 3-group and N2 * N3 for the 5-group, t_low < S and t_g < N_g. Let G = L_(q-1) and L = L_q of the group. For every t_low, every t_high, every block start b = 0, L, 2 * L, ... below N_g and every j from 0 to G-1 the pass forms one butterfly over the words at t_g = b + m * G + j for m = 0 to r-1.
 
-1. Operands. a_m = A_p[b + m * G + j] and o_m = sat_18(sh(a_m, s_p)) for m = 0 to r-1.
-2. Twiddles. t_m = cmul(o_m, T(m * j * 4096 / L_p mod 4096)), where for o = (x, y) and T = (c, d), cmul(o, T) = (rnd(x * c - y * d, 16), rnd(x * d + y * c, 16)). T(k) = (round(cos(2 * pi * k / 4096) * 2^16), round(-sin(2 * pi * k / 4096) * 2^16)), rounded to nearest. The first pass has G = 1 and uses T(0) = (65536, 0) only, and every multiplication by T(0), T(1024), T(2048) or T(3072) is exact.
-3. Kernel. y_0 ... y_(r-1) is the radix-r DFT of t with these rules.
+1. Operands. a_m is the word at leg m and o_m = sat_18(sh(a_m, s_p)).
+2. Twiddles. t_m = cmul(o_m, T_g(m * j * M_g / L mod M_g)), where for o = (x, y) and T = (c, d), cmul(o, T) = (rnd(x * c - y * d, 16), rnd(x * d + y * c, 16)). The table sizes are M_2 = 4,096, M_3 = 729 and M_5 = 125, and T_g(k) = (round(cos(2 * pi * k / M_g) * 2^16), round(-sin(2 * pi * k / M_g) * 2^16)), rounded to nearest. A multiplication by T_g(0), and by T_2(1024), T_2(2048) or T_2(3072), is exact.
+3. Kernel. z_0 ... z_(r-1) is computed from t with the rules of the next section. For radices 2, 4 and 8 z_k is the radix-r DFT y_k. The radix-3 kernel returns z_k close to 2 * y_k and the radix-5 kernel z_k close to 4 * y_k.
+4. Store. The word at leg k is A_(p+1)[b + k * G + j] = sat_20(rnd(z_k, h)), with the store rounding h and the exponent gain g of the table below.
 
-   * r = 2: y_0 = t_0 + t_1, y_1 = t_0 - t_1.
-   * r = 4: y_k = sum over m of t_m * (-i)^(m * k), exactly.
-   * r = 8: u_m = t_m + t_(m+4) and v_m = t_m - t_(m+4) for m = 0 to 3. The rotated values are v'_0 = v_0, v'_1 = (rnd(K * (x + y), 16), rnd(K * (y - x), 16)) for v_1 = (x, y), v'_2 = (y, -x) for v_2 = (x, y), and v'_3 = (rnd(K * (y - x), 16), rnd(-K * (x + y), 16)) for v_3 = (x, y), with K = 46341. Then y_(2q) = sum over m of u_m * (-i)^(m * q) and y_(2q+1) = sum over m of v'_m * (-i)^(m * q) for q = 0 to 3, exactly.
+.. list-table::
+   :header-rows: 1
 
-4. Store. A_(p+1)[b + k * G + j] = sat_20(rnd(y_k, g)), with the store shift g = 2 for radix 8, 1 for radix 4 and 0 for radix 2.
+   * - radix
+     - g, dynamic and fixed
+     - h, dynamic and fixed
+     - g, unscaled
+     - h, unscaled
+   * - 2
+     - 0
+     - 0
+     - 0
+     - 0
+   * - 4
+     - 1
+     - 1
+     - 0
+     - 0
+   * - 8
+     - 2
+     - 2
+     - 0
+     - 0
+   * - 3
+     - 1
+     - 2
+     - 0
+     - 1
+   * - 5
+     - 1
+     - 3
+     - 0
+     - 2
 
-After pass p, E grows by s_p + g. A_P[k] is output word k.
+After pass p, E grows by s_p + g. A_P is the final array.
+
+Kernels
+~~~~~~~
+
+Every addition and subtraction of a kernel is exact, so the order of additions never changes the result. The only roundings are those written as rnd, and the kernels never saturate. For a complex value v = (x, y), -i * v = (y, -x).
+
+* r = 2: z_0 = t_0 + t_1, z_1 = t_0 - t_1.
+* r = 4: z_k = sum over m of t_m * (-i)^(m * k), exactly.
+* r = 8: u_m = t_m + t_(m+4) and v_m = t_m - t_(m+4) for m = 0 to 3. The rotated values are v'_0 = v_0, v'_1 = (rnd(K * (x + y), 16), rnd(K * (y - x), 16)) for v_1 = (x, y), v'_2 = (y, -x) for v_2 = (x, y), and v'_3 = (rnd(K * (y - x), 16), rnd(-K * (x + y), 16)) for v_3 = (x, y), with K = 46341. Then z_(2q) = sum over m of u_m * (-i)^(m * q) and z_(2q+1) = sum over m of v'_m * (-i)^(m * q) for q = 0 to 3, exactly.
+* r = 3 (Winograd):
+
+  1. u = t_1 + t_2 and v = t_1 - t_2.
+  2. c = 2 * t_0 - u, and w = (rnd(S3 * v.x, 15), rnd(S3 * v.y, 15)) for v = (v.x, v.y).
+  3. z_0 = 2 * t_0 + 2 * u, z_1 = c + (-i * w) and z_2 = c - (-i * w).
+
+* r = 5 (Winograd):
+
+  1. a_1 = t_1 + t_4, b_1 = t_1 - t_4, a_2 = t_2 + t_3 and b_2 = t_2 - t_3.
+  2. A = a_1 + a_2, D = a_1 - a_2 and B = b_1 + b_2.
+  3. With R(C, v) = (rnd(C * v.x, 14), rnd(C * v.y, 14)): M_2 = R(K2, D), M_3 = R(S1, B), M_4 = R(S12, b_1) and M_5 = R(S1M2, b_2).
+  4. c = 4 * t_0 - A, P_1 = c + M_2, P_2 = c - M_2, Q_1 = M_3 - M_5 and Q_2 = M_4 - M_3.
+  5. z_0 = 4 * t_0 + 4 * A, z_1 = P_1 + (-i * Q_1), z_4 = P_1 - (-i * Q_1), z_2 = P_2 + (-i * Q_2) and z_3 = P_2 - (-i * Q_2).
+
+The kernel constants are 18-bit two's complement values, rounded to nearest from the exact value times 2^16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - constant
+     - exact value
+     - integer
+   * - K
+     - cos(pi / 4)
+     - 46,341
+   * - S3
+     - sin(pi / 3)
+     - 56,756
+   * - K2
+     - (cos(2 * pi / 5) - cos(4 * pi / 5)) / 2
+     - 36,636
+   * - S1
+     - sin(2 * pi / 5)
+     - 62,328
+   * - S12
+     - sin(2 * pi / 5) + sin(4 * pi / 5)
+     - 100,850
+   * - S1M2
+     - sin(2 * pi / 5) - sin(4 * pi / 5)
+     - 23,807
+
+With exact constants the radix-3 rule gives z_k = 2 * y_k and the radix-5 rule z_k = 4 * y_k, where y is the DFT of t with W = exp(-2 * pi * i / r). The 15- and 14-bit roundings keep the products at the scale of z.
+
+Twiddle tables
+~~~~~~~~~~~~~~
+
+T_2 is kept as its first octant, 513 entries, and the other octants follow from the symmetries of sine and cosine. T_3 and T_5 are kept for k = 0 to 364 and k = 0 to 62, and the rest of each period follows from T_g(M_g - k) = conj(T_g(k)), which holds exactly because rounding to nearest is symmetric about zero and no entry is a tie. Leg m of a butterfly with offset j in a pass of span L uses entry m * j * M_g / L mod M_g, which is an integer because L divides M_g.
 
 Dynamic scaling
 ~~~~~~~~~~~~~~~
@@ -478,19 +591,21 @@ The peak of a pass, P_p, is the bitwise OR of mag(v) over both components of eve
 * s_p = b - 17 for b <= 17, a left shift that is exact, and
 * s_p = b - 16 for b >= 18.
 
+The rule applies unchanged to passes of every radix. It gives every operand component a magnitude of at most 2^17, because the value before the shift is below 2^b, so o_m never clamps. A twiddle product then has a magnitude of at most 2^17 * sqrt(2) + 1, and the radix-r kernel output y of at most r times that. Divided by 2^g, with g as in the table above, that is at most 370,730 for radix 8, 278,048 for radix 3 and 463,412 for radix 5, plus the few units that the constant roundings add, which is below 2^19 = 524,288. The store therefore never clamps in dynamic mode.
+
 The output shift is the smallest s_out from -15 to 5 with which no output conversion clamps. With hi and lo the largest and smallest value of I and of Q' over every final word, where Q' is Q for a forward job and -Q for an inverse job, s_out is the smallest s with sh(hi, s) <= 32,767 and sh(lo, s) >= -32,768. Because sh is monotonic, no conversion of a dynamic job can saturate, and ``SAT_COUNT`` is always 0.
 
 Output
 ~~~~~~
 
-Output sample k is (sat_16(sh(w_i, s_out)), sat_16(sh(w_q', s_out))) for the final word (w_i, w_q), where w_q' = w_q for a forward job and -w_q for an inverse job, negated exactly before the shift. The block exponent is e = E + s_out, so output * 2^e approximates the transform of the integer input.
+Output sample k, for k = 0 to N-1, is taken from the final word at storage index t = (k mod N2) + N2 * (k mod N3) + N2 * N3 * (k mod N5), the Chinese remainder map. Each group's passes leave its transform in natural order, so output samples leave the engine in natural order of k. For the final word (w_i, w_q) at that index the sample is (sat_16(sh(w_i, s_out)), sat_16(sh(w_q', s_out))), where w_q' = w_q for a forward job and -w_q for an inverse job, negated exactly before the shift. The block exponent is e = E + s_out, so output * 2^e approximates the transform of the integer input.
 
 ``PEAK`` is the largest |v| over both components v of every output sample. ``SAT_COUNT`` counts the saturation events of the operand, store and output conversions of the job, and holds at 65,535.
 
 Fixed and unscaled modes
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-In fixed mode s_p is ``PASS_SHIFT`` field p, a right shift of 0 to 7, and s_out is ``OUT_SHIFT``. The store shifts are those of dynamic mode. In unscaled mode s_p = 0, g = 0 and s_out = 0, so e = 0. Both modes can saturate, and every saturation event counts.
+In fixed mode s_p is ``PASS_SHIFT`` field p, a right shift of 0 to 7, and s_out is ``OUT_SHIFT``. The store roundings and gains are those of dynamic mode. In unscaled mode s_p = 0, g = 0 and s_out = 0, so e = 0, and the store rounds by the unscaled h of the table above. Both modes can saturate, and every saturation event counts.
 
 Accuracy
 ~~~~~~~~
@@ -534,7 +649,6 @@ Current limitations
 
 These features are specified above but not yet built. A job that needs one completes with ``NOT_SUPPORTED`` (code 9) once every other check has passed, with no buffer claimed and no bus transfer.
 
-* transform precoding sizes (P3 >= 1)
 * fixed and unscaled modes
 * ``SRC_STRIDE`` or ``DST_STRIDE`` other than 1
 * ``FENCE`` set

@@ -1,4 +1,6 @@
 rtl/ppl_pkg.sv
+rtl/ppl_size_rom_pkg.sv
+rtl/ppl_plan_pkg.sv
 rtl/ppl_twiddle_rom_pkg.sv
 rtl/ppl_addr_gen.sv
 rtl/ppl_bank_map.sv

@@ -21,10 +21,10 @@ module ppl_job_queue_check
     output logic     busy_o
 );
 
-  localparam int unsigned SizeWidth = MaxLog2N;
-  localparam int unsigned HalfWidth = SizeWidth / 2;
+  localparam int unsigned SpanSizeWidth = MaxLog2N;
+  localparam int unsigned HalfWidth = SpanSizeWidth / 2;
   localparam int unsigned PartialWidth = HalfWidth + StrideWidth;
-  localparam int unsigned SpanWidth = SizeWidth + StrideWidth;
+  localparam int unsigned SpanWidth = SpanSizeWidth + StrideWidth;
   localparam int unsigned EndWidth = AddrWidth + 1;
   localparam int unsigned MaxPrecodingSize = 3240;
   localparam int unsigned FactorIndexWidth = 5;
@@ -81,15 +81,15 @@ module ppl_job_queue_check
   logic                            s1_high_bad_q;
   logic                            s1_unsupported_q;
   logic     [                 3:0] s1_passes_q;
-  logic     [       SizeWidth-1:0] s1_n_minus_one_q;
+  logic     [       SpanSizeWidth-1:0] s1_n_minus_one_q;
   logic     [   NumPassShifts-1:0] s1_shift_used_q;
 
   logic     [FactorIndexWidth-1:0] factor_index;
   logic                            ofdm_size;
   logic                            precoding_size;
   logic     [                 3:0] p2_passes;
-  logic     [       SizeWidth-1:0] odd_shifted;
-  logic     [       SizeWidth-1:0] low_ones;
+  logic     [       SpanSizeWidth-1:0] odd_shifted;
+  logic     [       SpanSizeWidth-1:0] low_ones;
   logic     [   NumPassShifts-1:0] shift_used;
 
   assign factor_index = {desc_i.p3, desc_i.p5};
@@ -111,7 +111,7 @@ module ppl_job_queue_check
 
   // N - 1 = ((odd - 1) << p2) | (2^p2 - 1), so no adder is needed
   assign odd_shifted = OddMinusOne[factor_index] << desc_i.p2;
-  assign low_ones = ~({SizeWidth{1'b1}} << desc_i.p2);
+  assign low_ones = ~({SpanSizeWidth{1'b1}} << desc_i.p2);
 
   always_comb begin
     for (int p = 0; p < NumPassShifts; p++) begin
@@ -153,7 +153,7 @@ module ppl_job_queue_check
       s1_align_bad_q <= (desc_i.src_addr[3:0] != '0) || (desc_i.dst_addr[3:0] != '0);
       s1_high_bad_q <= (desc_i.src_addr[63:AddrWidth] != '0) ||
           (desc_i.dst_addr[63:AddrWidth] != '0);
-      s1_unsupported_q <= (desc_i.p3 != '0) || (desc_i.mode != ModeDynamic) ||
+      s1_unsupported_q <= (desc_i.mode != ModeDynamic) ||
           (desc_i.src_stride != StrideWidth'(1)) || (desc_i.dst_stride != StrideWidth'(1)) ||
           desc_i.fence;
       s1_passes_q <= p2_passes + 4'(desc_i.p3) + 4'(desc_i.p5);
@@ -205,9 +205,9 @@ module ppl_job_queue_check
       s2_address_bad_q <= s1_align_bad_q || s1_high_bad_q;
       s2_unsupported_q <= s1_unsupported_q;
       s2_src_low_q <= s1_n_minus_one_q[HalfWidth-1:0] * s1_job_q.src_stride;
-      s2_src_high_q <= s1_n_minus_one_q[SizeWidth-1:HalfWidth] * s1_job_q.src_stride;
+      s2_src_high_q <= s1_n_minus_one_q[SpanSizeWidth-1:HalfWidth] * s1_job_q.src_stride;
       s2_dst_low_q <= s1_n_minus_one_q[HalfWidth-1:0] * s1_job_q.dst_stride;
-      s2_dst_high_q <= s1_n_minus_one_q[SizeWidth-1:HalfWidth] * s1_job_q.dst_stride;
+      s2_dst_high_q <= s1_n_minus_one_q[SpanSizeWidth-1:HalfWidth] * s1_job_q.dst_stride;
     end
   end
 
@@ -289,10 +289,9 @@ module ppl_job_queue_check
       valid_o |-> job_o.error inside {ErrNone, ErrSize, ErrMode, ErrSchedule, ErrStride,
       ErrAddress, ErrFetch, ErrNotSupported});
 
-  a_supported_is_ofdm :
+  a_supported_mode :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_o && job_o.error == ErrNone |-> job_o.p2 >= 4'd7 && job_o.p2 <= 4'(MaxLog2N) &&
-      job_o.p3 == '0 && job_o.p5 == '0 && job_o.mode == ModeDynamic && !job_o.fence &&
+      valid_o && job_o.error == ErrNone |-> job_o.mode == ModeDynamic && !job_o.fence &&
       job_o.src_stride == StrideWidth'(1) && job_o.dst_stride == StrideWidth'(1) &&
       job_o.src_addr[3:0] == '0 && job_o.dst_addr[3:0] == '0);
 `endif

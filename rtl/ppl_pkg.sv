@@ -59,6 +59,17 @@ package ppl_pkg;
   localparam int unsigned PassWidth = 3;
   localparam int unsigned NumTwiddlePorts = 7;
   localparam int unsigned TwiddleIndexWidth = MaxLog2N;
+  localparam int unsigned SizeWidth = MaxLog2N + 1;
+
+  // odd factors of precoding sizes
+  localparam int unsigned MaxDigits3 = 6;
+  localparam int unsigned MaxDigits5 = 3;
+  localparam int unsigned Digit3Width = 2;
+  localparam int unsigned Digit5Width = 3;
+  localparam int unsigned Group3Width = 10;
+  localparam int unsigned Group5Width = 7;
+  localparam int unsigned Table3Points = 729;
+  localparam int unsigned Table5Points = 125;
 
   // job bookkeeping
   localparam int unsigned SeqWidth = 8;
@@ -127,6 +138,12 @@ package ppl_pkg;
     Radix3 = 3'd3,
     Radix5 = 3'd4
   } ppl_radix_e;
+
+  typedef enum logic [1:0] {
+    Table4096 = 2'd0,
+    Table729  = 2'd1,
+    Table125  = 2'd2
+  } ppl_table_e;
 
   // samples and words, I in the low half
   typedef struct packed {
@@ -199,16 +216,49 @@ package ppl_pkg;
   } ppl_job_t;
 
   // one pass of a plan
+  // span_log2 and twiddle_shift describe passes of the 2-group, digit those of the
+  // 3- and 5-groups. store_shift is the number of bits the store rounds away and gain
+  // the growth of the exponent, which differ for the Winograd kernels.
   typedef struct packed {
     ppl_radix_e radix;
     logic [3:0] span_log2;
     logic [3:0] twiddle_shift;
+    logic [2:0] digit;
     logic [1:0] store_shift;
+    logic [1:0] gain;
     logic [2:0] fixed_shift;
   } ppl_pass_t;
 
+  // per-size constants
+  // c3 and c5 are held as base-3 and base-5 digits, least significant first. place3[i] is
+  // the storage stride of 3-group digit i (N2 * 3^i), place5[i] that of 5-group digit i
+  // (N2 * N3 * 5^i).
+  // constants of one size, as the generated size table holds them
   typedef struct packed {
-    logic [3:0] n_log2;
+    logic [SizeWidth-1:0] size;
+    logic [Group3Width-1:0] n3;
+    logic [Group5Width-1:0] n5;
+    logic [SizeWidth-1:0] n23;
+    logic [IndexWidth-1:0] c2;
+    logic [MaxDigits3-1:0][Digit3Width-1:0] c3;
+    logic [MaxDigits5-1:0][Digit5Width-1:0] c5;
+    logic [MaxDigits3-1:0][IndexWidth-1:0] place3;
+    logic [MaxDigits5-1:0][IndexWidth-1:0] place5;
+  } ppl_size_entry_t;
+
+  typedef struct packed {
+    logic [SizeWidth-1:0] size;
+    logic [3:0] n2_log2;
+    logic [2:0] p3;
+    logic [1:0] p5;
+    logic [Group3Width-1:0] n3;
+    logic [Group5Width-1:0] n5;
+    logic [SizeWidth-1:0] n23;
+    logic [IndexWidth-1:0] c2;
+    logic [MaxDigits3-1:0][Digit3Width-1:0] c3;
+    logic [MaxDigits5-1:0][Digit5Width-1:0] c5;
+    logic [MaxDigits3-1:0][IndexWidth-1:0] place3;
+    logic [MaxDigits5-1:0][IndexWidth-1:0] place5;
     logic [PassWidth:0] num_passes;
     logic [1:0] first_log2;
     logic [3:0] output_shift;

@@ -19,84 +19,13 @@ module ppl_plan
     output ppl_planned_t planned_o
 );
 
-  localparam int unsigned Radix8Log2 = 3;
-  localparam int unsigned MinPowerLog2 = 7;
-  localparam int unsigned MaxPowerLog2 = 12;
-  localparam int unsigned MaxPowerPasses = (MaxPowerLog2 + Radix8Log2 - 1) / Radix8Log2;
-  localparam int unsigned FixedShiftWidth = 3;
-  localparam int unsigned OutShiftLsb = 24;
-  localparam int unsigned OutShiftWidth = 4;
-
-  logic plannable;
-  logic [1:0] first_log2;
-  logic [PassWidth:0] num_passes;
-  ppl_radix_e first_radix;
   ppl_plan_t plan;
 
-  // only power-of-two jobs without error get a plan
-  assign plannable = job_i.error == ErrNone && job_i.p3 == '0 && job_i.p5 == '0 &&
-      job_i.p2 >= 4'(MinPowerLog2) && job_i.p2 <= 4'(MaxPowerLog2);
-
-  // radix list from P2
-  always_comb begin
-    unique case (job_i.p2)
-      4'd7, 4'd10: first_log2 = 2'd1;
-      4'd8, 4'd11: first_log2 = 2'd2;
-      default: first_log2 = 2'd3;
-    endcase
-    num_passes = (job_i.p2 >= 4'd10) ? (PassWidth + 1)'(4) : (PassWidth + 1)'(3);
-  end
-
-  always_comb begin
-    unique case (first_log2)
-      2'd1: first_radix = Radix2;
-      2'd2: first_radix = Radix4;
-      default: first_radix = Radix8;
-    endcase
-  end
-
-  // pass fields
+  // only jobs without error get a plan
   always_comb begin
     plan = '0;
-    if (plannable) begin
-      plan.n_log2 = job_i.p2;
-      plan.num_passes = num_passes;
-      plan.first_log2 = first_log2;
-      for (int p = 0; p < MaxPowerPasses; p++) begin
-        if (p < int'(num_passes)) begin
-          if (p == 0) begin
-            plan.passes[p].radix = first_radix;
-            plan.passes[p].span_log2 = '0;
-            // g is log2 r_0 minus one
-            plan.passes[p].store_shift = first_log2 - 2'd1;
-          end else begin
-            plan.passes[p].radix = Radix8;
-            plan.passes[p].span_log2 = 4'(first_log2) + 4'(Radix8Log2 * (p - 1));
-            plan.passes[p].store_shift = 2'd2;
-          end
-          plan.passes[p].twiddle_shift = 4'(MaxLog2N - Radix8Log2 * p) - 4'(first_log2);
-        end
-      end
-
-      // mode-dependent shifts
-      // Only fixed jobs have a checked schedule word, so the other modes keep
-      // zero fixed shifts. Unscaled jobs also store with g = 0.
-      unique case (job_i.mode)
-        ModeFixed: begin
-          plan.output_shift = job_i.schedule[OutShiftLsb+:OutShiftWidth];
-          for (int p = 0; p < MaxPowerPasses; p++) begin
-            if (p < int'(num_passes)) begin
-              plan.passes[p].fixed_shift = job_i.schedule[FixedShiftWidth*p+:FixedShiftWidth];
-            end
-          end
-        end
-        ModeUnscaled: begin
-          for (int p = 0; p < MaxPowerPasses; p++) begin
-            plan.passes[p].store_shift = '0;
-          end
-        end
-        default: ;
-      endcase
+    if (job_i.error == ErrNone) begin
+      plan = ppl_plan_pkg::plan_of(job_i);
     end
   end
 
