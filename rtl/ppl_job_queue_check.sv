@@ -81,15 +81,15 @@ module ppl_job_queue_check
   logic                            s1_high_bad_q;
   logic                            s1_unsupported_q;
   logic     [                 3:0] s1_passes_q;
-  logic     [       SpanSizeWidth-1:0] s1_n_minus_one_q;
+  logic     [   SpanSizeWidth-1:0] s1_n_minus_one_q;
   logic     [   NumPassShifts-1:0] s1_shift_used_q;
 
   logic     [FactorIndexWidth-1:0] factor_index;
   logic                            ofdm_size;
   logic                            precoding_size;
   logic     [                 3:0] p2_passes;
-  logic     [       SpanSizeWidth-1:0] odd_shifted;
-  logic     [       SpanSizeWidth-1:0] low_ones;
+  logic     [   SpanSizeWidth-1:0] odd_shifted;
+  logic     [   SpanSizeWidth-1:0] low_ones;
   logic     [   NumPassShifts-1:0] shift_used;
 
   assign factor_index = {desc_i.p3, desc_i.p5};

@@ -19,7 +19,7 @@ package ppl_plan_pkg;
     logic [PassWidth:0] three_end;
     ppl_radix_e radix;
 
-    plan = '0;
+    plan  = '0;
     entry = size_entry({job.p2, job.p3, job.p5});
 
     // 2-group radix list from P2
@@ -99,8 +99,8 @@ package ppl_plan_pkg;
         for (int p = 0; p < MaxPasses; p++) begin
           plan.passes[p].gain = '0;
           unique case (plan.passes[p].radix)
-            Radix3: plan.passes[p].store_shift = 2'd1;
-            Radix5: plan.passes[p].store_shift = 2'd2;
+            Radix3:  plan.passes[p].store_shift = 2'd1;
+            Radix5:  plan.passes[p].store_shift = 2'd2;
             default: plan.passes[p].store_shift = '0;
           endcase
         end

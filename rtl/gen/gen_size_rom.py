@@ -2,6 +2,7 @@
 """Write rtl/ppl_size_rom_pkg.sv, the per-size constants of every legal size."""
 
 import pathlib
+import subprocess
 
 MAX_PRECODING = 3240
 DIGITS3 = 6
@@ -82,6 +83,7 @@ endpackage
 """
     target = pathlib.Path(__file__).resolve().parent.parent / "ppl_size_rom_pkg.sv"
     target.write_text(text)
+    subprocess.run(["verible-verilog-format", "--inplace", str(target)], check=True)
 
 
 if __name__ == "__main__":
