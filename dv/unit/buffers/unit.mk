@@ -16,9 +16,8 @@ BUFFERS_RUN_FLAGS := +verilator+seed+$(BUFFERS_SEED) +verilator+rand+reset+2
 
 BUFFERS_POOL_FILES := rtl/ppl_pkg.sv rtl/ppl_sram_sp.sv rtl/ppl_buffer_pool_bank.sv \
 	rtl/ppl_buffer_pool.sv
-BUFFERS_LOAD_FILES := rtl/ppl_pkg.sv rtl/ppl_digit_reverse.sv rtl/ppl_bank_map.sv rtl/ppl_load.sv
-BUFFERS_DRAIN_FILES := rtl/ppl_pkg.sv rtl/ppl_bank_map.sv rtl/ppl_fifo.sv rtl/ppl_bfp_out_shift.sv \
-	rtl/ppl_drain_convert.sv rtl/ppl_drain_peak.sv rtl/ppl_drain.sv
+BUFFERS_LOAD_FILES := $(shell cat $(BUFFERS_DIR)/load.f)
+BUFFERS_DRAIN_FILES := $(shell cat $(BUFFERS_DIR)/drain.f)
 BUFFERS_MACRO_FILES := syn/macros/fakeram7_256x32.sv syn/macros/fakeram_512x8.sv
 
 # build one testbench into build/buffers/<name>, run it and require a summary with no failure
