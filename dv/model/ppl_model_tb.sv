@@ -8,16 +8,28 @@ module ppl_model_tb;
   // 10^(-12/20) of full scale in complex rms, split over I and Q
   localparam real GaussianSigma = FullScale * 0.251188643150958 / 1.4142135623730951;
   localparam real GaussianLimit = 76.0;
+  localparam real PrecodingGaussianLimit = 72.0;
   localparam real ToneLimit = 70.0;
   localparam real ParsevalLimit = 3.2e-4;
+  localparam real ReferenceTolerance = 1.0e-9;
   localparam int GaussianJobs = 3;
   localparam int ToneJobs = 2;
   localparam int ExtremeJobs = 3;
+  localparam int KernelTrials = 2000;
+
+  typedef struct {
+    int p2;
+    int p3;
+    int p5;
+  } job_size_t;
 
   ppl_ref_model model;
+  job_size_t sizes[$];
   int passed;
   int failed;
   longint unsigned random_state;
+  real worst_gaussian[2];
+  real worst_tone;
 
   function automatic void check(bit condition, string what);
     if (condition) passed++;
@@ -47,6 +59,45 @@ module ppl_model_tb;
     return int'(next_random() % 64'(limit));
   endfunction
 
+  // legal sizes
+  function automatic bit legal_size(int p2, int p3, int p5);
+    longint size;
+    size = (longint'(1) << p2) * (3 ** p3) * (5 ** p5);
+    if (p3 == 0 && p5 == 0) return p2 >= 7 && p2 <= 12;
+    return size % 12 == 0 && p3 >= 1 && p2 >= 2 && size <= 3240;
+  endfunction
+
+  function automatic void list_sizes();
+    sizes.delete();
+    for (int p2 = 0; p2 < 16; p2++) begin
+      for (int p3 = 0; p3 < 8; p3++) begin
+        for (int p5 = 0; p5 < 4; p5++) begin
+          if (legal_size(p2, p3, p5)) sizes.push_back('{p2: p2, p3: p3, p5: p5});
+        end
+      end
+    end
+    sizes.sort() with ((1 << item.p2) * (3 ** item.p3) * (5 ** item.p5));
+  endfunction
+
+  function automatic int points(job_size_t shape);
+    return (1 << shape.p2) * (3 ** shape.p3) * (5 ** shape.p5);
+  endfunction
+
+  function automatic bit precoding(job_size_t shape);
+    return shape.p3 != 0;
+  endfunction
+
+  function automatic int pass_total(job_size_t shape);
+    return (shape.p2 + 2) / 3 + shape.p3 + shape.p5;
+  endfunction
+
+  // sum of the exponent gains g over the passes of a dynamic or fixed job
+  function automatic int gain_total(job_size_t shape);
+    int two_group;
+    two_group = 2 * ((shape.p2 + 2) / 3) - ((shape.p2 % 3 == 1) ? 2 : (shape.p2 % 3 == 2) ? 1 : 0);
+    return two_group + shape.p3 + shape.p5;
+  endfunction
+
   // samples and descriptors
   function automatic bit [31:0] pack_sample(int i, int q);
     return {16'(q), 16'(i)};
@@ -60,10 +111,12 @@ module ppl_model_tb;
     return rounded;
   endfunction
 
-  function automatic bit [255:0] job_desc(int unsigned p2, bit inverse);
+  function automatic bit [255:0] job_desc(job_size_t shape, bit inverse);
     bit [255:0] desc;
     desc = '0;
-    desc[3:0] = 4'(p2);
+    desc[3:0] = 4'(shape.p2);
+    desc[6:4] = 3'(shape.p3);
+    desc[9:8] = 2'(shape.p5);
     desc[12] = inverse;
     desc[31:16] = 16'h5a17;
     desc[95:32] = 64'h0000_0010_0000_0000;
@@ -71,6 +124,10 @@ module ppl_model_tb;
     desc[175:160] = 16'd1;
     desc[191:176] = 16'd1;
     return desc;
+  endfunction
+
+  function automatic job_size_t power_of_two(int p2);
+    return '{p2: p2, p3: 0, p5: 0};
   endfunction
 
   function automatic bit [255:0] with_field(bit [255:0] desc, int lsb, int width, bit [63:0] value);
@@ -123,6 +180,86 @@ module ppl_model_tb;
     end
   endfunction
 
+  // Stockham autosort fft over the prime factors 2, 3 and 5, checked against the direct dft
+  // once per size and used for the bulk of the accuracy jobs
+  function automatic void reference_fft(bit [31:0] samples[], bit inverse,
+                                        output real spectrum_re[], output real spectrum_im[]);
+    int size;
+    int remaining;
+    int factors[$];
+    int radix;
+    int reach;
+    int phase;
+    int base;
+    int index;
+    real cosine[];
+    real sine[];
+    real x_re[];
+    real x_im[];
+    real y_re[];
+    real y_im[];
+    real v_re[5];
+    real v_im[5];
+    real sum_re;
+    real sum_im;
+    real direction;
+    size = samples.size();
+    remaining = size;
+    for (int prime = 2; prime <= 5; prime++) begin
+      while (remaining % prime == 0) begin
+        factors.push_back(prime);
+        remaining /= prime;
+      end
+    end
+    if (remaining != 1) $fatal(1, "reference_fft: %0d has a factor above 5", size);
+
+    cosine = new[size];
+    sine = new[size];
+    x_re = new[size];
+    x_im = new[size];
+    y_re = new[size];
+    y_im = new[size];
+    direction = inverse ? 1.0 : -1.0;
+    for (int n = 0; n < size; n++) begin
+      cosine[n] = $cos(2.0 * Pi * real'(n) / real'(size));
+      sine[n]   = direction * $sin(2.0 * Pi * real'(n) / real'(size));
+      x_re[n]   = component(samples[n][15:0]);
+      x_im[n]   = component(samples[n][31:16]);
+    end
+
+    reach = 1;
+    foreach (factors[s]) begin
+      radix = factors[s];
+      for (int j = 0; j < size / radix; j++) begin
+        phase = j % reach;
+        base  = (j / reach) * reach * radix + phase;
+        for (int k = 0; k < radix; k++) begin
+          index   = (phase * k * (size / (reach * radix))) % size;
+          v_re[k] = x_re[j+k*(size/radix)] * cosine[index] - x_im[j+k*(size/radix)] * sine[index];
+          v_im[k] = x_re[j+k*(size/radix)] * sine[index] + x_im[j+k*(size/radix)] * cosine[index];
+        end
+        for (int q = 0; q < radix; q++) begin
+          sum_re = 0.0;
+          sum_im = 0.0;
+          for (int k = 0; k < radix; k++) begin
+            index = ((k * q) % radix) * (size / radix);
+            sum_re += v_re[k] * cosine[index] - v_im[k] * sine[index];
+            sum_im += v_re[k] * sine[index] + v_im[k] * cosine[index];
+          end
+          y_re[base+q*reach] = sum_re;
+          y_im[base+q*reach] = sum_im;
+        end
+      end
+      x_re  = y_re;
+      x_im  = y_im;
+      y_re  = new[size];
+      y_im  = new[size];
+      reach = reach * radix;
+    end
+    spectrum_re = x_re;
+    spectrum_im = x_im;
+  endfunction
+
   function automatic real absolute(real v);
     return (v < 0.0) ? -v : v;
   endfunction
@@ -135,7 +272,7 @@ module ppl_model_tb;
     return $pow(2.0, real'(exponent));
   endfunction
 
-  // sqnr of one result against the dft
+  // sqnr of one result against the reference
   function automatic real sqnr_of(bit [31:0] samples[], bit inverse, ppl_ref_result result);
     real spectrum_re[];
     real spectrum_im[];
@@ -144,7 +281,7 @@ module ppl_model_tb;
     real noise;
     real out_re;
     real out_im;
-    reference_dft(samples, inverse, spectrum_re, spectrum_im);
+    reference_fft(samples, inverse, spectrum_re, spectrum_im);
     scale  = scale_of(result.exponent);
     signal = 0.0;
     noise  = 0.0;
@@ -186,13 +323,8 @@ module ppl_model_tb;
     return unsigned'(largest);
   endfunction
 
-  // sum of the store shifts g over the passes
-  function automatic int store_shifts(int p2);
-    return 2 * ((p2 + 2) / 3) - ((p2 % 3 == 1) ? 2 : (p2 % 3 == 2) ? 1 : 0);
-  endfunction
-
-  function automatic string job_name(string kind, int p2, bit inverse);
-    return $sformatf("%s N=%0d %s", kind, 1 << p2, inverse != 0 ? "inverse" : "forward");
+  function automatic string job_name(string kind, job_size_t shape, bit inverse);
+    return $sformatf("%s N=%0d %s", kind, points(shape), inverse != 0 ? "inverse" : "forward");
   endfunction
 
   function automatic bit all_zero_output(ppl_ref_result result);
@@ -236,7 +368,11 @@ module ppl_model_tb;
         '{98304, 16, 2},
         '{-98304, 16, -2},
         '{-163840, 16, -2},
-        '{-163841, 16, -3}
+        '{-163841, 16, -3},
+        '{49152, 15, 2},
+        '{-16384, 15, 0},
+        '{24576, 14, 2},
+        '{-40960, 14, -2}
     };
     foreach (rnd_cases[c]) begin
       check(ppl_ref_model::rnd(rnd_cases[c][0], int'(rnd_cases[c][1])) == rnd_cases[c][2],
@@ -260,315 +396,162 @@ module ppl_model_tb;
     check(model.twiddle_re[512] == 46341 && model.twiddle_im[512] == -46341, "T(512)");
     check(model.twiddle_re[1] == 65536 && model.twiddle_im[1] == -101, "T(1)");
     check(model.twiddle_re[683] == 32739 && model.twiddle_im[683] == -56773, "T(683)");
+
+    check(model.twiddle3_re[0] == 65536 && model.twiddle3_im[0] == 0, "T_3(0)");
+    check(model.twiddle3_re[1] == 65534 && model.twiddle3_im[1] == -565, "T_3(1)");
+    check(model.twiddle3_re[243] == -32768 && model.twiddle3_im[243] == -56756, "T_3(243)");
+    check(model.twiddle3_re[364] == -65535 && model.twiddle3_im[364] == -282, "T_3(364)");
+    check(model.twiddle3_re[365] == -65535 && model.twiddle3_im[365] == 282, "T_3(365)");
+    check(model.twiddle3_re[486] == -32768 && model.twiddle3_im[486] == 56756, "T_3(486)");
+    check(model.twiddle5_re[0] == 65536 && model.twiddle5_im[0] == 0, "T_5(0)");
+    check(model.twiddle5_re[1] == 65453 && model.twiddle5_im[1] == -3293, "T_5(1)");
+    check(model.twiddle5_re[25] == 20252 && model.twiddle5_im[25] == -62328, "T_5(25)");
+    check(model.twiddle5_re[50] == -53020 && model.twiddle5_im[50] == -38521, "T_5(50)");
+    check(model.twiddle5_re[62] == -65515 && model.twiddle5_im[62] == -1647, "T_5(62)");
+    check(model.twiddle5_re[124] == 65453 && model.twiddle5_im[124] == 3293, "T_5(124)");
+    check_table("T_3", model.twiddle3_re, model.twiddle3_im);
+    check_table("T_5", model.twiddle5_re, model.twiddle5_im);
+
+    check(ppl_ref_pkg::WinogradS3 == nearest(65536.0 * $sin(Pi / 3.0)), "S3");
+    check(ppl_ref_pkg::WinogradK2 == nearest(32768.0 * ($cos(2.0 * Pi / 5.0) - $cos(4.0 * Pi / 5.0))
+          ), "K2");
+    check(ppl_ref_pkg::WinogradS1 == nearest(65536.0 * $sin(2.0 * Pi / 5.0)), "S1");
+    check(ppl_ref_pkg::WinogradS12 == nearest(
+          65536.0 * ($sin(2.0 * Pi / 5.0) + $sin(4.0 * Pi / 5.0))), "S12");
+    check(ppl_ref_pkg::WinogradS1M2 == nearest(
+          65536.0 * ($sin(2.0 * Pi / 5.0) - $sin(4.0 * Pi / 5.0))), "S1M2");
   endtask
 
-  // gaussian accuracy
-  task automatic run_gaussian();
-    bit [31:0] samples[];
-    ppl_ref_result result;
-    real sqnr;
-    real parseval;
-    real worst_sqnr;
-    real worst_parseval;
-    string name;
-    $display("gaussian input, %0.1f rms per component, %0d jobs per case", GaussianSigma,
-             GaussianJobs);
-    $display("     N  direction  min SQNR dB  max |parseval-1|");
-    for (int p2 = 7; p2 <= 12; p2++) begin
-      for (int inverse = 0; inverse < 2; inverse++) begin
-        worst_sqnr = 999.0;
-        worst_parseval = 0.0;
-        for (int job = 0; job < GaussianJobs; job++) begin
-          random_state = 64'h1000 + 64'(p2 * 16 + inverse * 4 + job);
-          samples = new[1 << p2];
-          foreach (samples[n]) begin
-            samples[n] =
-                pack_sample(clip16(gaussian() * GaussianSigma), clip16(gaussian() * GaussianSigma));
-          end
-          result = model.predict(job_desc(p2, 1'(inverse)), 1'b0, samples);
-          name   = job_name($sformatf("gaussian %0d", job), p2, 1'(inverse));
-          check_clean(name, result);
-          if (result.error != 0) continue;
-          sqnr = sqnr_of(samples, 1'(inverse), result);
-          parseval = parseval_of(samples, result);
-          check(sqnr >= GaussianLimit, $sformatf("%s SQNR %0.2f dB", name, sqnr));
-          check(absolute(parseval - 1.0) <= ParsevalLimit, $sformatf(
-                "%s parseval ratio %0.6f", name, parseval));
-          if (sqnr < worst_sqnr) worst_sqnr = sqnr;
-          if (absolute(parseval - 1.0) > worst_parseval) worst_parseval = absolute(parseval - 1.0);
-        end
-        $display("%6d  %-9s  %11.2f  %16.2e", 1 << p2, inverse != 0 ? "inverse" : "forward",
-                 worst_sqnr, worst_parseval);
-      end
-    end
-  endtask
+  function automatic longint nearest(real v);
+    return (v < 0.0) ? -longint'($floor(-v + 0.5)) : longint'($floor(v + 0.5));
+  endfunction
 
-  // full-scale bin-centred tones
-  task automatic run_tones();
-    bit [31:0] samples[];
-    ppl_ref_result result;
-    real sqnr;
+  // every entry against cos and sin rounded on its own, and the conjugate symmetry
+  function automatic void check_table(string name, longint table_re[], longint table_im[]);
+    int  size;
+    int  wrong;
+    int  asymmetric;
     real angle;
-    real worst;
-    int bin;
-    string name;
-    $display("full-scale bin-centred tones, %0d jobs per case", ToneJobs);
-    $display("     N  direction  min SQNR dB");
-    for (int p2 = 7; p2 <= 12; p2++) begin
-      for (int inverse = 0; inverse < 2; inverse++) begin
-        worst = 999.0;
-        for (int job = 0; job < ToneJobs; job++) begin
-          random_state = 64'h2000 + 64'(p2 * 16 + inverse * 4 + job);
-          bin = below(1 << p2);
-          samples = new[1 << p2];
-          foreach (samples[n]) begin
-            angle = 2.0 * Pi * real'((longint'(bin) * n) % (1 << p2)) / real'(1 << p2);
-            samples[n] =
-                pack_sample(clip16(FullScale * $cos(angle)), clip16(FullScale * $sin(angle)));
-          end
-          result = model.predict(job_desc(p2, 1'(inverse)), 1'b0, samples);
-          name   = job_name($sformatf("tone at bin %0d", bin), p2, 1'(inverse));
-          check_clean(name, result);
-          if (result.error != 0) continue;
-          sqnr = sqnr_of(samples, 1'(inverse), result);
-          check(sqnr >= ToneLimit, $sformatf("%s SQNR %0.2f dB", name, sqnr));
-          if (sqnr < worst) worst = sqnr;
-        end
-        $display("%6d  %-9s  %11.2f", 1 << p2, inverse != 0 ? "inverse" : "forward", worst);
+    size = table_re.size();
+    wrong = 0;
+    asymmetric = 0;
+    for (int k = 0; k < size; k++) begin
+      angle = 2.0 * Pi * real'(k) / real'(size);
+      if (table_re[k] != nearest(65536.0 * $cos(angle))) wrong++;
+      if (table_im[k] != nearest(-65536.0 * $sin(angle))) wrong++;
+      if (k != 0 && (table_re[size-k] != table_re[k] || table_im[size-k] != -table_im[k])) begin
+        asymmetric++;
       end
     end
-  endtask
-
-  // impulses and dc against their exact spectra
-  function automatic void check_single_bin(string name, bit [31:0] samples[], int bin,
-                                           ppl_ref_result result);
-    real scale;
-    real expected_re;
-    real expected_im;
-    real error_re;
-    real error_im;
-    int  stray;
-    scale = scale_of(result.exponent);
-    expected_re = 0.0;
-    expected_im = 0.0;
-    foreach (samples[n]) begin
-      if (n % 2 == 1 && bin != 0) begin
-        expected_re -= component(samples[n][15:0]);
-        expected_im -= component(samples[n][31:16]);
-      end else begin
-        expected_re += component(samples[n][15:0]);
-        expected_im += component(samples[n][31:16]);
-      end
-    end
-    stray = 0;
-    foreach (result.out[k]) if (k != bin && result.out[k] != 0) stray++;
-    check(stray == 0, $sformatf("%s, %0d nonzero bins besides bin %0d", name, stray, bin));
-    error_re = absolute(component(result.out[bin][15:0]) * scale - expected_re) / scale;
-    error_im = absolute(component(result.out[bin][31:16]) * scale - expected_im) / scale;
-    check(error_re <= 1.0 && error_im <= 1.0, $sformatf(
-          "%s bin %0d is off by (%0.2f, %0.2f) lsb at e = %0d",
-          name,
-          bin,
-          error_re,
-          error_im,
-          result.exponent
+    check(wrong == 0, $sformatf("%s: %0d components differ from direct rounding", name, wrong));
+    check(asymmetric == 0, $sformatf("%s: %0d entries break T(M - k) = conj(T(k))", name, asymmetric
           ));
   endfunction
 
-  // worst and rms error of an impulse job, in output lsb per component
-  function automatic void impulse_error(bit [31:0] samples[], bit inverse, int position,
-                                        ppl_ref_result result, output real worst, output real rms);
-    real scale;
+  // Winograd kernels against the scaled dft of their inputs
+  // The bound allows the half-unit roundings and the relative error of the 16-bit constants,
+  // about 1e-5, over the sum of the input magnitudes. A wrong leg or sign is far above it.
+  task automatic run_kernels();
+    longint t_re[8];
+    longint t_im[8];
+    longint z_re[8];
+    longint z_im[8];
+    real exact_re;
+    real exact_im;
     real angle;
-    real a;
-    real b;
-    real expected_re;
-    real expected_im;
-    real error_re;
-    real error_im;
-    int  size;
-    size = samples.size();
-    scale = scale_of(result.exponent);
-    a = component(samples[position][15:0]);
-    b = component(samples[position][31:16]);
-    worst = 0.0;
-    rms = 0.0;
-    foreach (result.out[k]) begin
-      angle = (inverse ? 2.0 : -2.0) * Pi * real'((position * k) % size) / real'(size);
-      expected_re = a * $cos(angle) - b * $sin(angle);
-      expected_im = a * $sin(angle) + b * $cos(angle);
-      error_re = component(result.out[k][15:0]) - expected_re / scale;
-      error_im = component(result.out[k][31:16]) - expected_im / scale;
-      worst = larger(worst, larger(absolute(error_re), absolute(error_im)));
-      rms += error_re ** 2 + error_im ** 2;
-    end
-    rms = $sqrt(rms / real'(2 * size));
-  endfunction
-
-  task automatic run_exact_spectra();
-    bit [31:0] samples[];
-    ppl_ref_result result;
-    int levels_i[4] = '{32767, -32768, 1, -3};
-    int levels_q[4] = '{32767, -32768, -1, 12345};
+    real total;
     real error;
-    real rms;
-    real worst;
-    real worst_rms;
-    int position;
-    int zero_exponent;
-    string name;
-    bit uniform_output;
-    worst = 0.0;
-    worst_rms = 0.0;
-    for (int p2 = 7; p2 <= 12; p2++) begin
-      for (int inverse = 0; inverse < 2; inverse++) begin
-        // Zero input keeps b at 0, so every pass shifts left by 17 and the output by 15.
-        samples = new[1 << p2];
-        foreach (samples[n]) samples[n] = 0;
-        result = model.predict(job_desc(p2, 1'(inverse)), 1'b0, samples);
-        name   = job_name("zero input", p2, 1'(inverse));
-        check_clean(name, result);
-        zero_exponent = store_shifts(p2) - 17 * ((p2 + 2) / 3) - 15;
-        check(all_zero_output(result) && result.peak == 0 && result.exponent == zero_exponent,
-              $sformatf(
-              "%s e %0d (expected %0d) PEAK %0d", name, result.exponent, zero_exponent, result.peak
-              ));
-
-        for (int level = 0; level < 4; level++) begin
-          samples = new[1 << p2];
-
-          // dc
-          foreach (samples[n]) samples[n] = pack_sample(levels_i[level], levels_q[level]);
-          result = model.predict(job_desc(p2, 1'(inverse)), 1'b0, samples);
-          name = job_name($sformatf("dc (%0d, %0d)", levels_i[level], levels_q[level]), p2,
-                          1'(inverse));
-          check_clean(name, result);
-          check_single_bin(name, samples, 0, result);
-
-          // impulse at index 0
-          foreach (samples[n]) samples[n] = 0;
-          samples[0] = pack_sample(levels_i[level], levels_q[level]);
-          result = model.predict(job_desc(p2, 1'(inverse)), 1'b0, samples);
-          name = job_name(
-              $sformatf(
-                  "impulse (%0d, %0d) at 0", levels_i[level], levels_q[level]
+    real bound;
+    real worst[2];
+    int radix;
+    int factor;
+    int limit;
+    int value;
+    int violations[2];
+    for (int pick = 0; pick < 2; pick++) begin
+      radix = (pick == 0) ? 3 : 5;
+      factor = (pick == 0) ? 2 : 4;
+      worst[pick] = 0.0;
+      violations[pick] = 0;
+      for (int trial = 0; trial < KernelTrials; trial++) begin
+        random_state = 64'h7000 + 64'(pick * KernelTrials + trial);
+        // operands up to 2^17 sqrt(2) + 1 after the twiddle, and small values for rounding
+        limit = (trial % 4 == 0) ? 8 : 185364;
+        t_re = '{default: 0};
+        t_im = '{default: 0};
+        total = 0.0;
+        for (int m = 0; m < radix; m++) begin
+          value   = below(2 * limit + 1) - limit;
+          t_re[m] = longint'(value);
+          value   = below(2 * limit + 1) - limit;
+          t_im[m] = longint'(value);
+          total += absolute(real'(t_re[m])) + absolute(real'(t_im[m]));
+        end
+        ppl_ref_model::kernel(radix, t_re, t_im, z_re, z_im);
+        bound = 2.0 + 1.0e-5 * real'(factor) * total;
+        for (int k = 0; k < radix; k++) begin
+          exact_re = 0.0;
+          exact_im = 0.0;
+          for (int m = 0; m < radix; m++) begin
+            angle = -2.0 * Pi * real'((m * k) % radix) / real'(radix);
+            exact_re += real'(t_re[m]) * $cos(angle) - real'(t_im[m]) * $sin(angle);
+            exact_im += real'(t_re[m]) * $sin(angle) + real'(t_im[m]) * $cos(angle);
+          end
+          error = larger(
+              absolute(
+                  real'(z_re[k]) - real'(factor) * exact_re
               ),
-              p2,
-              1'(inverse)
+              absolute(
+                  real'(z_im[k]) - real'(factor) * exact_im)
           );
-          check_clean(name, result);
-          uniform_output = 1'b1;
-          foreach (result.out[k]) if (result.out[k] != result.out[0]) uniform_output = 1'b0;
-          check(uniform_output, $sformatf("%s, output bins differ", name));
-          impulse_error(samples, 1'(inverse), 0, result, error, rms);
-          check(error <= 1.0, $sformatf("%s error %0.3f lsb", name, error));
-
-          // impulses elsewhere
-          for (int trial = 0; trial < 3; trial++) begin
-            random_state = 64'h3000 + 64'(p2 * 64 + inverse * 16 + level * 4 + trial);
-            position = (trial == 0) ? (1 << p2) - 1 : below(1 << p2);
-            foreach (samples[n]) samples[n] = 0;
-            samples[position] = pack_sample(levels_i[level], levels_q[level]);
-            result = model.predict(job_desc(p2, 1'(inverse)), 1'b0, samples);
-            name = job_name(
-                $sformatf(
-                    "impulse (%0d, %0d) at %0d", levels_i[level], levels_q[level], position
-                ),
-                p2,
-                1'(inverse)
-            );
-            check_clean(name, result);
-            // Every bin of an impulse carries rounding from all passes, which reaches about
-            // 3 lsb. A twiddle or ordering fault costs hundreds of lsb instead.
-            impulse_error(samples, 1'(inverse), position, result, error, rms);
-            check(error <= 4.0 && rms <= 1.0, $sformatf(
-                  "%s error %0.3f lsb, rms %0.3f lsb", name, error, rms));
-            worst = larger(worst, error);
-            worst_rms = larger(worst_rms, rms);
+          if (error > bound) violations[pick]++;
+          worst[pick] = larger(worst[pick], error);
+        end
+        if (trial == 0) begin
+          for (int k = radix; k < 8; k++) begin
+            if (z_re[k] != 0 || z_im[k] != 0) violations[pick]++;
           end
         end
-
-        // alternating sign
-        foreach (samples[n]) begin
-          samples[n] = (n % 2 == 0) ? pack_sample(32767, -32767) : pack_sample(-32767, 32767);
-        end
-        result = model.predict(job_desc(p2, 1'(inverse)), 1'b0, samples);
-        name   = job_name("alternating (32767, -32767)", p2, 1'(inverse));
-        check_clean(name, result);
-        check_single_bin(name, samples, 1 << (p2 - 1), result);
       end
+      check(violations[pick] == 0, $sformatf(
+            "radix-%0d kernel: %0d outputs off %0d * y by more than the bound, worst %0.2f",
+            radix,
+            violations[pick],
+            factor,
+            worst[pick]
+            ));
     end
-    $display("impulses away from index 0: worst error %0.3f lsb, worst rms %0.3f lsb", worst,
-             worst_rms);
+    $display("kernels: radix 3 worst |z - 2y| %0.2f, radix 5 worst |z - 4y| %0.2f", worst[0],
+             worst[1]);
+
+    // exact cases
+    t_re = '{default: 0};
+    t_im = '{default: 0};
+    t_re[0] = 5;
+    t_im[0] = -7;
+    ppl_ref_model::kernel(3, t_re, t_im, z_re, z_im);
+    check(
+        z_re[0] == 10 && z_im[0] == -14 && z_re[1] == 10 && z_im[1] == -14 && z_re[2] == 10 &&
+          z_im[2] == -14,
+        "radix-3 kernel of an impulse");
+    ppl_ref_model::kernel(5, t_re, t_im, z_re, z_im);
+    check(z_re[0] == 20 && z_im[4] == -28 && z_re[2] == 20 && z_im[3] == -28,
+          "radix-5 kernel of an impulse");
+    for (int m = 0; m < 5; m++) begin
+      t_re[m] = -131072;
+      t_im[m] = 131071;
+    end
+    ppl_ref_model::kernel(5, t_re, t_im, z_re, z_im);
+    check(
+        z_re[0] == -2621440 && z_im[0] == 2621420 && z_re[1] == 0 && z_im[1] == 0 &&
+          z_re[4] == 0 && z_im[4] == 0,
+        "radix-5 kernel of dc");
+    ppl_ref_model::kernel(3, t_re, t_im, z_re, z_im);
+    check(z_re[0] == -786432 && z_im[0] == 786426 && z_re[1] == 0 && z_im[2] == 0,
+          "radix-3 kernel of dc");
   endtask
 
-  // corners that must not saturate
-  task automatic run_corners();
-    bit [31:0] samples[];
-    ppl_ref_result result;
-    int size;
-    string name;
-    for (int p2 = 7; p2 <= 12; p2++) begin
-      size = 1 << p2;
-      for (int inverse = 0; inverse < 2; inverse++) begin
-        for (int corner = 0; corner < 8 + ExtremeJobs; corner++) begin
-          samples = new[size];
-          foreach (samples[n]) samples[n] = 0;
-          case (corner)
-            0: begin
-              foreach (samples[n]) samples[n] = pack_sample(-32768, -32768);
-              name = "dc (-32768, -32768)";
-            end
-            1: begin
-              foreach (samples[n]) samples[n] = pack_sample(32767, -32768);
-              name = "dc (32767, -32768)";
-            end
-            2: begin
-              foreach (samples[n]) begin
-                samples[n] = (n % 2 == 0) ? pack_sample(-32768, -32768) : pack_sample(32767, 32767);
-              end
-              name = "alternating (-32768, -32768)";
-            end
-            3: begin
-              foreach (samples[n]) begin
-                samples[n] = (n % 2 == 0) ? pack_sample(32767, -32768) : pack_sample(-32768, 32767);
-              end
-              name = "alternating (32767, -32768)";
-            end
-            4: begin
-              samples[size-1] = pack_sample(-32768, -32768);
-              name = "impulse (-32768, -32768) at the last index";
-            end
-            5: begin
-              samples[size-1] = pack_sample(32767, -32768);
-              name = "impulse (32767, -32768) at the last index";
-            end
-            6: begin
-              samples[0] = pack_sample(0, 16384);
-              samples[64] = pack_sample(0, 16384);
-              name = "x[0] = x[64] = (0, 16384)";
-            end
-            7: begin
-              samples[0] = pack_sample(0, 16384);
-              name = "x[0] = (0, 16384)";
-            end
-            default: begin
-              random_state = 64'h4000 + 64'(p2 * 64 + inverse * 16 + corner);
-              foreach (samples[n]) begin
-                samples[n] = pack_sample(next_random() % 2 != 0 ? 32767 : -32768,
-                                         next_random() % 2 != 0 ? 32767 : -32768);
-              end
-              name = $sformatf("random full-scale corners %0d", corner - 8);
-            end
-          endcase
-          result = model.predict(job_desc(p2, 1'(inverse)), 1'b0, samples);
-          check_clean(job_name(name, p2, 1'(inverse)), result);
-        end
-      end
-    end
-  endtask
-
-  // descriptor checks
+  // size list and descriptor checks
   function automatic void check_code(string name, bit [255:0] desc, bit fetch_error,
                                      int unsigned code);
     ppl_ref_result result;
@@ -592,16 +575,14 @@ module ppl_model_tb;
     bit [255:0] desc;
     longint size;
     int legal;
-    int precoding;
+    int precoding_sizes;
     bit expected_legal;
     legal = 0;
-    precoding = 0;
+    precoding_sizes = 0;
     for (int p2 = 0; p2 < 16; p2++) begin
       for (int p3 = 0; p3 < 8; p3++) begin
         for (int p5 = 0; p5 < 4; p5++) begin
-          desc = job_desc(p2, 1'b0);
-          desc[6:4] = 3'(p3);
-          desc[9:8] = 2'(p5);
+          desc = job_desc('{p2: p2, p3: p3, p5: p5}, 1'b0);
           size = (longint'(1) << p2) * (3 ** p3) * (5 ** p5);
 
           // precoding sizes are 12 * 2^a * 3^b * 5^c
@@ -610,23 +591,25 @@ module ppl_model_tb;
           check(longint'(model.size_of(desc)) == (expected_legal ? size : 0), $sformatf(
                 "size_of P2=%0d P3=%0d P5=%0d is %0d", p2, p3, p5, model.size_of(desc)));
           if (model.size_of(desc) != 0) legal++;
-          if (model.size_of(desc) != 0 && p3 != 0) precoding++;
+          if (model.size_of(desc) != 0 && p3 != 0) precoding_sizes++;
         end
       end
     end
-    check(legal == 59 && precoding == 53, $sformatf(
-          "%0d legal sizes, %0d of them precoding", legal, precoding));
+    check(legal == 59 && precoding_sizes == 53, $sformatf(
+          "%0d legal sizes, %0d of them precoding", legal, precoding_sizes));
+    check(sizes.size() == 59, $sformatf("%0d sizes in the test list", sizes.size()));
   endtask
 
   task automatic run_descriptor_checks();
     bit [255:0] good;
     bit [255:0] desc;
     longint unsigned top;
-    good = job_desc(7, 1'b0);
+    good = job_desc(power_of_two(7), 1'b0);
     top  = 64'h100_0000_0000;
 
-    for (int p2 = 7; p2 <= 12; p2++)
-      check_code($sformatf("legal P2=%0d", p2), job_desc(p2, 1'b1), 0, 0);
+    foreach (sizes[s]) begin
+      check_code(job_name("legal", sizes[s], 1'b1), job_desc(sizes[s], 1'b1), 0, 0);
+    end
     check_code("reserved bits of word 0", with_field(with_field(good, 7, 1, 1), 10, 2, 3), 0, 0);
     check_code("dynamic mode ignores word 6", with_field(good, 192, 32, 64'hffff_ffff), 0, 0);
     check_code("word 7 ignored", with_field(good, 224, 32, 64'hdead_beef), 0, 0);
@@ -702,10 +685,14 @@ module ppl_model_tb;
                ErrorAddress);
 
     // current limitations
-    check_code("precoding 12", with_field(with_field(good, 0, 4, 2), 4, 3, 1), 0,
-               ErrorNotSupported);
+    check_code("precoding 12", with_field(with_field(good, 0, 4, 2), 4, 3, 1), 0, 0);
     check_code("precoding 3240", with_field(with_field(with_field(good, 0, 4, 3), 4, 3, 4), 8, 2, 1
-               ), 0, ErrorNotSupported);
+               ), 0, 0);
+    check_code("precoding 12 fixed", with_field(
+               with_field(with_field(good, 0, 4, 2), 4, 3, 1), 13, 2, 64'(ModeFixed)), 0,
+               ErrorNotSupported);
+    check_code("precoding 12 at SRC_STRIDE 3", with_field(
+               with_field(with_field(good, 0, 4, 2), 4, 3, 1), 160, 16, 3), 0, ErrorNotSupported);
     check_code("fixed", with_field(good, 13, 2, 64'(ModeFixed)), 0, ErrorNotSupported);
     check_code("unscaled", with_field(good, 13, 2, 64'(ModeUnscaled)), 0, ErrorNotSupported);
     check_code("SRC_STRIDE 2", with_field(good, 160, 16, 2), 0, ErrorNotSupported);
@@ -719,10 +706,385 @@ module ppl_model_tb;
     check_code("SRC_STRIDE 2, limitations lifted", with_field(good, 160, 16, 2), 0, 0);
     check_code("FENCE, limitations lifted", with_field(good, 15, 1, 1), 0, 0);
     check_code("precoding, limitations lifted", with_field(with_field(good, 0, 4, 2), 4, 3, 1), 0,
-               ErrorNotSupported);
+               0);
+    check_code("precoding unscaled, limitations lifted", with_field(
+               with_field(with_field(good, 0, 4, 5), 4, 3, 2), 13, 2, 64'(ModeUnscaled)), 0, 0);
+    check_code("precoding 2916 fixed, limitations lifted", with_field(
+               with_field(
+                   with_field(with_field(good, 0, 4, 2), 4, 3, 6), 13, 2, 64'(ModeFixed)
+               ),
+               192,
+               21,
+               64'o1234567
+               ), 0, 0);
     check_code("fixed schedule, limitations lifted", with_field(
                with_field(good, 13, 2, 64'(ModeFixed)), 201, 3, 1), 0, ErrorSchedule);
     model.honour_limitations = 1'b1;
+  endtask
+
+  // the fft reference against the direct dft, once per size and direction
+  task automatic run_reference();
+    bit [31:0] samples[];
+    real direct_re[];
+    real direct_im[];
+    real fast_re[];
+    real fast_im[];
+    real error;
+    real energy;
+    foreach (sizes[s]) begin
+      for (int inverse = 0; inverse < 2; inverse++) begin
+        random_state = 64'h8000 + 64'(s * 2 + inverse);
+        samples = new[points(sizes[s])];
+        foreach (samples[n]) samples[n] = pack_sample(below(65536) - 32768, below(65536) - 32768);
+        reference_dft(samples, 1'(inverse), direct_re, direct_im);
+        reference_fft(samples, 1'(inverse), fast_re, fast_im);
+        error  = 0.0;
+        energy = 0.0;
+        foreach (direct_re[k]) begin
+          error += (direct_re[k] - fast_re[k]) ** 2 + (direct_im[k] - fast_im[k]) ** 2;
+          energy += direct_re[k] ** 2 + direct_im[k] ** 2;
+        end
+        check($sqrt(error / energy) <= ReferenceTolerance, $sformatf(
+              "%s: fft and direct dft differ by %0.3e relative",
+              job_name(
+                  "reference", sizes[s], 1'(inverse)
+              ),
+              $sqrt(
+                  error / energy
+              )
+              ));
+      end
+    end
+  endtask
+
+  // impulses and dc against their exact spectra
+  // The radix-3 and radix-5 stores round 6x or 20x down by 4 or 8 at every pass, where the
+  // power-of-two stores divide 8x by 4 exactly, so precoding sizes are allowed 2 lsb.
+  function automatic void check_single_bin(string name, bit [31:0] samples[], int bin,
+                                           ppl_ref_result result);
+    real bound;
+    real scale;
+    real expected_re;
+    real expected_im;
+    real error_re;
+    real error_im;
+    int  stray;
+    scale = scale_of(result.exponent);
+    expected_re = 0.0;
+    expected_im = 0.0;
+    foreach (samples[n]) begin
+      if (n % 2 == 1 && bin != 0) begin
+        expected_re -= component(samples[n][15:0]);
+        expected_im -= component(samples[n][31:16]);
+      end else begin
+        expected_re += component(samples[n][15:0]);
+        expected_im += component(samples[n][31:16]);
+      end
+    end
+    stray = 0;
+    foreach (result.out[k]) if (k != bin && result.out[k] != 0) stray++;
+    check(stray == 0, $sformatf("%s, %0d nonzero bins besides bin %0d", name, stray, bin));
+    error_re = absolute(component(result.out[bin][15:0]) * scale - expected_re) / scale;
+    error_im = absolute(component(result.out[bin][31:16]) * scale - expected_im) / scale;
+    bound = (samples.size() % 3 == 0) ? 2.0 : 1.0;
+    check(error_re <= bound && error_im <= bound, $sformatf(
+          "%s bin %0d is off by (%0.2f, %0.2f) lsb at e = %0d",
+          name,
+          bin,
+          error_re,
+          error_im,
+          result.exponent
+          ));
+  endfunction
+
+  // worst and rms error of an impulse job, in output lsb per component
+  function automatic void impulse_error(bit [31:0] samples[], bit inverse, int position,
+                                        ppl_ref_result result, output real worst, output real rms);
+    real scale;
+    real angle;
+    real a;
+    real b;
+    real expected_re;
+    real expected_im;
+    real error_re;
+    real error_im;
+    int  size;
+    size = samples.size();
+    scale = scale_of(result.exponent);
+    a = component(samples[position][15:0]);
+    b = component(samples[position][31:16]);
+    worst = 0.0;
+    rms = 0.0;
+    foreach (result.out[k]) begin
+      angle = (inverse ? 2.0 : -2.0) * Pi * real'((longint'(position) * k) % longint'(size)) / real'(size);
+      expected_re = a * $cos(angle) - b * $sin(angle);
+      expected_im = a * $sin(angle) + b * $cos(angle);
+      error_re = component(result.out[k][15:0]) - expected_re / scale;
+      error_im = component(result.out[k][31:16]) - expected_im / scale;
+      worst = larger(worst, larger(absolute(error_re), absolute(error_im)));
+      rms += error_re ** 2 + error_im ** 2;
+    end
+    rms = $sqrt(rms / real'(2 * size));
+  endfunction
+
+  task automatic run_exact_spectra();
+    bit [31:0] samples[];
+    ppl_ref_result result;
+    int levels_i[4] = '{32767, -32768, 1, -3};
+    int levels_q[4] = '{32767, -32768, -1, 12345};
+    real error;
+    real rms;
+    real worst[2];
+    real worst_rms[2];
+    int position;
+    int size;
+    int zero_exponent;
+    int kind;
+    string name;
+    bit uniform_output;
+    worst = '{default: 0.0};
+    worst_rms = '{default: 0.0};
+    foreach (sizes[s]) begin
+      size = points(sizes[s]);
+      kind = int'(precoding(sizes[s]));
+      for (int inverse = 0; inverse < 2; inverse++) begin
+        // Zero input keeps b at 0, so every pass shifts left by 17 and the output by 15.
+        samples = new[size];
+        foreach (samples[n]) samples[n] = 0;
+        result = model.predict(job_desc(sizes[s], 1'(inverse)), 1'b0, samples);
+        name   = job_name("zero input", sizes[s], 1'(inverse));
+        check_clean(name, result);
+        zero_exponent = gain_total(sizes[s]) - 17 * pass_total(sizes[s]) - 15;
+        check(all_zero_output(result) && result.peak == 0 && result.exponent == zero_exponent,
+              $sformatf(
+              "%s e %0d (expected %0d) PEAK %0d", name, result.exponent, zero_exponent, result.peak
+              ));
+
+        for (int level = 0; level < 4; level++) begin
+          samples = new[size];
+
+          // dc
+          foreach (samples[n]) samples[n] = pack_sample(levels_i[level], levels_q[level]);
+          result = model.predict(job_desc(sizes[s], 1'(inverse)), 1'b0, samples);
+          name = job_name($sformatf("dc (%0d, %0d)", levels_i[level], levels_q[level]), sizes[s],
+                          1'(inverse));
+          check_clean(name, result);
+          check_single_bin(name, samples, 0, result);
+
+          // impulse at index 0
+          foreach (samples[n]) samples[n] = 0;
+          samples[0] = pack_sample(levels_i[level], levels_q[level]);
+          result = model.predict(job_desc(sizes[s], 1'(inverse)), 1'b0, samples);
+          name = job_name(
+              $sformatf(
+                  "impulse (%0d, %0d) at 0", levels_i[level], levels_q[level]
+              ),
+              sizes[s],
+              1'(inverse)
+          );
+          check_clean(name, result);
+          uniform_output = 1'b1;
+          foreach (result.out[k]) if (result.out[k] != result.out[0]) uniform_output = 1'b0;
+          check(uniform_output, $sformatf("%s, output bins differ", name));
+          impulse_error(samples, 1'(inverse), 0, result, error, rms);
+          check(error <= 1.0, $sformatf("%s error %0.3f lsb", name, error));
+
+          // impulses elsewhere
+          for (int trial = 0; trial < 3; trial++) begin
+            random_state = 64'h3000 + 64'(s * 64 + inverse * 16 + level * 4 + trial);
+            position = (trial == 0) ? size - 1 : below(size);
+            foreach (samples[n]) samples[n] = 0;
+            samples[position] = pack_sample(levels_i[level], levels_q[level]);
+            result = model.predict(job_desc(sizes[s], 1'(inverse)), 1'b0, samples);
+            name = job_name(
+                $sformatf(
+                    "impulse (%0d, %0d) at %0d", levels_i[level], levels_q[level], position
+                ),
+                sizes[s],
+                1'(inverse)
+            );
+            check_clean(name, result);
+            // Every bin of an impulse carries rounding from all passes, which reaches about
+            // 3 lsb and 1.05 lsb rms. A twiddle or ordering fault costs hundreds of lsb instead.
+            impulse_error(samples, 1'(inverse), position, result, error, rms);
+            check(error <= 4.0 && rms <= 1.25, $sformatf(
+                  "%s error %0.3f lsb, rms %0.3f lsb", name, error, rms));
+            worst[kind] = larger(worst[kind], error);
+            worst_rms[kind] = larger(worst_rms[kind], rms);
+          end
+        end
+
+        // alternating sign
+        foreach (samples[n]) begin
+          samples[n] = (n % 2 == 0) ? pack_sample(32767, -32767) : pack_sample(-32767, 32767);
+        end
+        result = model.predict(job_desc(sizes[s], 1'(inverse)), 1'b0, samples);
+        name   = job_name("alternating (32767, -32767)", sizes[s], 1'(inverse));
+        check_clean(name, result);
+        check_single_bin(name, samples, size / 2, result);
+      end
+    end
+    $display("impulses away from index 0, power of two: worst error %0.3f lsb, worst rms %0.3f lsb",
+             worst[0], worst_rms[0]);
+    $display("impulses away from index 0, precoding: worst error %0.3f lsb, worst rms %0.3f lsb",
+             worst[1], worst_rms[1]);
+  endtask
+
+  // corners that must not saturate
+  task automatic run_corners();
+    bit [31:0] samples[];
+    ppl_ref_result result;
+    int size;
+    string name;
+    foreach (sizes[s]) begin
+      size = points(sizes[s]);
+      for (int inverse = 0; inverse < 2; inverse++) begin
+        for (int corner = 0; corner < 9 + ExtremeJobs; corner++) begin
+          samples = new[size];
+          foreach (samples[n]) samples[n] = 0;
+          random_state = 64'h4000 + 64'(s * 64 + inverse * 16 + corner);
+          case (corner)
+            0: begin
+              foreach (samples[n]) samples[n] = pack_sample(-32768, -32768);
+              name = "dc (-32768, -32768)";
+            end
+            1: begin
+              foreach (samples[n]) samples[n] = pack_sample(32767, -32768);
+              name = "dc (32767, -32768)";
+            end
+            2: begin
+              foreach (samples[n]) begin
+                samples[n] = (n % 2 == 0) ? pack_sample(-32768, -32768) : pack_sample(32767, 32767);
+              end
+              name = "alternating (-32768, -32768)";
+            end
+            3: begin
+              foreach (samples[n]) begin
+                samples[n] = (n % 2 == 0) ? pack_sample(32767, -32768) : pack_sample(-32768, 32767);
+              end
+              name = "alternating (32767, -32768)";
+            end
+            4: begin
+              samples[size-1] = pack_sample(-32768, -32768);
+              name = "impulse (-32768, -32768) at the last index";
+            end
+            5: begin
+              samples[size-1] = pack_sample(32767, -32768);
+              name = "impulse (32767, -32768) at the last index";
+            end
+            6: begin
+              samples[0] = pack_sample(0, 16384);
+              samples[size/2] = pack_sample(0, 16384);
+              name = $sformatf("x[0] = x[%0d] = (0, 16384)", size / 2);
+            end
+            7: begin
+              samples[0] = pack_sample(0, 16384);
+              name = "x[0] = (0, 16384)";
+            end
+            8: begin
+              foreach (samples[n]) samples[n] = pack_sample(below(65536) - 32768, -32768);
+              name = "random I, Q = -32768";
+            end
+            default: begin
+              foreach (samples[n]) begin
+                samples[n] = pack_sample(next_random() % 2 != 0 ? 32767 : -32768,
+                                         next_random() % 2 != 0 ? 32767 : -32768);
+              end
+              name = $sformatf("random full-scale corners %0d", corner - 9);
+            end
+          endcase
+          result = model.predict(job_desc(sizes[s], 1'(inverse)), 1'b0, samples);
+          check_clean(job_name(name, sizes[s], 1'(inverse)), result);
+        end
+      end
+    end
+  endtask
+
+  // gaussian accuracy
+  task automatic run_gaussian();
+    bit [31:0] samples[];
+    ppl_ref_result result;
+    real sqnr;
+    real parseval;
+    real limit;
+    real worst_sqnr;
+    real worst_parseval;
+    string name;
+    worst_gaussian = '{default: 999.0};
+    $display("gaussian input, %0.1f rms per component, %0d jobs per case", GaussianSigma,
+             GaussianJobs);
+    $display("     N  direction  min SQNR dB  limit  max |parseval-1|");
+    foreach (sizes[s]) begin
+      limit = precoding(sizes[s]) ? PrecodingGaussianLimit : GaussianLimit;
+      for (int inverse = 0; inverse < 2; inverse++) begin
+        worst_sqnr = 999.0;
+        worst_parseval = 0.0;
+        for (int job = 0; job < GaussianJobs; job++) begin
+          random_state = 64'h1000 + 64'(s * 16 + inverse * 4 + job);
+          samples = new[points(sizes[s])];
+          foreach (samples[n]) begin
+            samples[n] =
+                pack_sample(clip16(gaussian() * GaussianSigma), clip16(gaussian() * GaussianSigma));
+          end
+          result = model.predict(job_desc(sizes[s], 1'(inverse)), 1'b0, samples);
+          name   = job_name($sformatf("gaussian %0d", job), sizes[s], 1'(inverse));
+          check_clean(name, result);
+          if (result.error != 0) continue;
+          sqnr = sqnr_of(samples, 1'(inverse), result);
+          parseval = parseval_of(samples, result);
+          check(sqnr >= limit, $sformatf("%s SQNR %0.2f dB", name, sqnr));
+          check(absolute(parseval - 1.0) <= ParsevalLimit, $sformatf(
+                "%s parseval ratio %0.6f", name, parseval));
+          if (sqnr < worst_sqnr) worst_sqnr = sqnr;
+          if (absolute(parseval - 1.0) > worst_parseval) worst_parseval = absolute(parseval - 1.0);
+        end
+        if (worst_sqnr < worst_gaussian[precoding(sizes[s])]) begin
+          worst_gaussian[precoding(sizes[s])] = worst_sqnr;
+        end
+        $display("%6d  %-9s  %11.2f  %5.0f  %16.2e", points(sizes[s]),
+                 inverse != 0 ? "inverse" : "forward", worst_sqnr, limit, worst_parseval);
+      end
+    end
+  endtask
+
+  // full-scale bin-centred tones
+  task automatic run_tones();
+    bit [31:0] samples[];
+    ppl_ref_result result;
+    real sqnr;
+    real angle;
+    real worst;
+    int bin;
+    int size;
+    string name;
+    worst_tone = 999.0;
+    $display("full-scale bin-centred tones, %0d jobs per case", ToneJobs);
+    $display("     N  direction  min SQNR dB");
+    foreach (sizes[s]) begin
+      size = points(sizes[s]);
+      for (int inverse = 0; inverse < 2; inverse++) begin
+        worst = 999.0;
+        for (int job = 0; job < ToneJobs; job++) begin
+          random_state = 64'h2000 + 64'(s * 16 + inverse * 4 + job);
+          bin = below(size);
+          samples = new[size];
+          foreach (samples[n]) begin
+            angle = 2.0 * Pi * real'((longint'(bin) * n) % longint'(size)) / real'(size);
+            samples[n] =
+                pack_sample(clip16(FullScale * $cos(angle)), clip16(FullScale * $sin(angle)));
+          end
+          result = model.predict(job_desc(sizes[s], 1'(inverse)), 1'b0, samples);
+          name   = job_name($sformatf("tone at bin %0d", bin), sizes[s], 1'(inverse));
+          check_clean(name, result);
+          if (result.error != 0) continue;
+          sqnr = sqnr_of(samples, 1'(inverse), result);
+          check(sqnr >= ToneLimit, $sformatf("%s SQNR %0.2f dB", name, sqnr));
+          if (sqnr < worst) worst = sqnr;
+        end
+        if (worst < worst_tone) worst_tone = worst;
+        $display("%6d  %-9s  %11.2f", size, inverse != 0 ? "inverse" : "forward", worst);
+      end
+    end
   endtask
 
   // fixed and unscaled arithmetic
@@ -733,26 +1095,28 @@ module ppl_model_tb;
     real sqnr;
     real error;
     real sigma;
+    int size;
     int expected_exponent;
     int out_shift;
     string name;
     model.honour_limitations = 1'b0;
     $display("fixed and unscaled modes");
     $display("     N  direction  unscaled SQNR dB  fixed SQNR dB  unscaled full-scale SAT_COUNT");
-    for (int p2 = 7; p2 <= 12; p2++) begin
+    foreach (sizes[s]) begin
+      size = points(sizes[s]);
       for (int inverse = 0; inverse < 2; inverse++) begin
-        samples = new[1 << p2];
-        $write("%6d  %-9s", 1 << p2, inverse != 0 ? "inverse" : "forward");
+        samples = new[size];
+        $write("%6d  %-9s", size, inverse != 0 ? "inverse" : "forward");
 
         // unscaled, 4096 rms per output component so that nothing clamps
-        random_state = 64'h5000 + 64'(p2 * 4 + inverse);
-        sigma = 4096.0 / $sqrt(real'(1 << p2));
+        random_state = 64'h5000 + 64'(s * 4 + inverse);
+        sigma = 4096.0 / $sqrt(real'(size));
         foreach (samples[n]) begin
           samples[n] = pack_sample(clip16(gaussian() * sigma), clip16(gaussian() * sigma));
         end
-        desc   = with_field(job_desc(p2, 1'(inverse)), 13, 2, 64'(ModeUnscaled));
+        desc   = with_field(job_desc(sizes[s], 1'(inverse)), 13, 2, 64'(ModeUnscaled));
         result = model.predict(desc, 1'b0, samples);
-        name   = job_name("unscaled gaussian", p2, 1'(inverse));
+        name   = job_name("unscaled gaussian", sizes[s], 1'(inverse));
         check(result.error == 0 && result.exponent == 0 && result.sat_count == 0, $sformatf(
               "%s error %0d e %0d SAT_COUNT %0d",
               name,
@@ -770,22 +1134,28 @@ module ppl_model_tb;
         samples[0] = pack_sample(-32768, 32767);
         result = model.predict(desc, 1'b0, samples);
         impulse_error(samples, 1'(inverse), 0, result, error, sqnr);
-        name = job_name("unscaled impulse", p2, 1'(inverse));
+        name = job_name("unscaled impulse", sizes[s], 1'(inverse));
         check(error == 0.0 && result.sat_count == 0, $sformatf(
               "%s error %0.3f SAT_COUNT %0d", name, error, result.sat_count));
 
         // fixed, no pass shift
-        random_state = 64'h6000 + 64'(p2 * 4 + inverse);
+        random_state = 64'h6000 + 64'(s * 4 + inverse);
         foreach (samples[n]) begin
           samples[n] =
               pack_sample(clip16(gaussian() * GaussianSigma), clip16(gaussian() * GaussianSigma));
         end
         out_shift = 0;
-        desc = with_field(with_field(job_desc(p2, 1'(inverse)), 13, 2, 64'(ModeFixed)), 216, 4,
-                          64'(out_shift));
+        desc = with_field(
+            with_field(
+                job_desc(sizes[s], 1'(inverse)), 13, 2, 64'(ModeFixed)
+            ),
+            216,
+            4,
+            64'(out_shift)
+        );
         result = model.predict(desc, 1'b0, samples);
-        expected_exponent = store_shifts(p2) + out_shift;
-        name = job_name("fixed gaussian", p2, 1'(inverse));
+        expected_exponent = gain_total(sizes[s]) + out_shift;
+        name = job_name("fixed gaussian", sizes[s], 1'(inverse));
         check(result.error == 0 && result.exponent == expected_exponent && result.sat_count == 0,
               $sformatf(
               "%s error %0d e %0d (expected %0d) SAT_COUNT %0d",
@@ -811,8 +1181,8 @@ module ppl_model_tb;
           samples[n] = pack_sample(next_random() % 2 != 0 ? 32767 : -32768,
                                    next_random() % 2 != 0 ? 32767 : -32768);
         end
-        result = model.predict(with_field(job_desc(p2, 1'(inverse)), 13, 2, 64'(ModeUnscaled)),
-                               1'b0, samples);
+        result = model.predict(
+            with_field(job_desc(sizes[s], 1'(inverse)), 13, 2, 64'(ModeUnscaled)), 1'b0, samples);
         check(result.sat_count > 0 && result.sat_count <= 65535 && result.peak >= 32767, $sformatf(
               "%s unscaled full scale SAT_COUNT %0d PEAK %0d", name, result.sat_count, result.peak
               ));
@@ -823,16 +1193,27 @@ module ppl_model_tb;
     // unscaled full-scale dc
     samples = new[4096];
     foreach (samples[n]) samples[n] = pack_sample(32767, -32768);
-    result = model.predict(with_field(job_desc(12, 1'b0), 13, 2, 64'(ModeUnscaled)), 1'b0, samples);
+    result = model.predict(with_field(job_desc(power_of_two(12), 1'b0), 13, 2, 64'(ModeUnscaled)),
+                           1'b0, samples);
     check(result.sat_count > 0, $sformatf("unscaled dc SAT_COUNT %0d", result.sat_count));
+    samples = new[3240];
+    foreach (samples[n]) samples[n] = pack_sample(32767, -32768);
+    result = model.predict(
+        with_field(
+            job_desc('{p2: 3, p3: 4, p5: 1}, 1'b1), 13, 2, 64'(ModeUnscaled)
+        ),
+        1'b0,
+        samples
+    );
+    check(result.sat_count > 0, $sformatf("unscaled dc N=3240 SAT_COUNT %0d", result.sat_count));
     model.honour_limitations = 1'b1;
   endtask
 
-  // file mode for the accuracy harness
+  // file mode for the accuracy harness, one "job P2 P3 P5 INVERSE" line and N sample lines a job
   task automatic run_files(string input_path, string output_path);
     int input_file;
     int output_file;
-    int p2;
+    job_size_t shape;
     int inverse;
     int i_value;
     int q_value;
@@ -845,17 +1226,20 @@ module ppl_model_tb;
     if (output_file == 0) $fatal(1, "cannot open %s", output_path);
     jobs = 0;
     while ($fscanf(
-        input_file, " job %d %d", p2, inverse
-    ) == 2) begin
-      if (p2 < 0 || p2 > 15) $fatal(1, "job %0d: P2 %0d out of range", jobs, p2);
-      samples = new[1 << p2];
+        input_file, " job %d %d %d %d", shape.p2, shape.p3, shape.p5, inverse
+    ) == 4) begin
+      if (!legal_size(shape.p2, shape.p3, shape.p5)) begin
+        $fatal(1, "job %0d: P2 %0d P3 %0d P5 %0d is not a legal size", jobs, shape.p2, shape.p3,
+               shape.p5);
+      end
+      samples = new[points(shape)];
       foreach (samples[n]) begin
         if ($fscanf(input_file, " %d %d", i_value, q_value) != 2) begin
           $fatal(1, "job %0d: sample %0d missing", jobs, n);
         end
         samples[n] = pack_sample(i_value, q_value);
       end
-      result = model.predict(job_desc(p2, 1'(inverse)), 1'b0, samples);
+      result = model.predict(job_desc(shape, 1'(inverse)), 1'b0, samples);
       $fdisplay(output_file, "job %0d %0d %0d %0d", result.error, result.exponent, result.peak,
                 result.sat_count);
       foreach (result.out[k]) begin
@@ -876,6 +1260,7 @@ module ppl_model_tb;
     model  = new();
     passed = 0;
     failed = 0;
+    list_sizes();
     if ($value$plusargs("IN=%s", input_path)) begin
       if (!$value$plusargs("OUT=%s", output_path)) $fatal(1, "+IN needs +OUT");
       run_files(input_path, output_path);
@@ -883,13 +1268,18 @@ module ppl_model_tb;
     end
 
     run_operators();
+    run_kernels();
     run_sizes();
     run_descriptor_checks();
+    run_reference();
     run_exact_spectra();
     run_corners();
     run_gaussian();
     run_tones();
     run_fixed_and_unscaled();
+    $display("lowest gaussian SQNR %0.2f dB at powers of two, %0.2f dB at precoding sizes",
+             worst_gaussian[0], worst_gaussian[1]);
+    $display("lowest bin-centred tone SQNR %0.2f dB", worst_tone);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -20,19 +20,24 @@ class ppl_test_file extends ppl_tb_test;
       return;
     end
 
-    // job <p2> <inverse>, then one "<i> <q>" line per sample
+    // job <p2> <p3> <p5> <inverse>, then one "<i> <q>" line per sample
     while (!$feof(
         in_file
     )) begin
       int p2;
+      int p3;
+      int p5;
       int inverse;
       int i;
       int q;
       ppl_tb_job job;
-      if ($fscanf(in_file, " job %d %d", p2, inverse) != 2) break;
+      if ($fscanf(in_file, " job %d %d %d %d", p2, p3, p5, inverse) != 4) break;
       job = env.gen.legal(p2, inverse != 0, "zero", 8 * MaxN);
+      job.desc.p3 = 3'(p3);
+      job.desc.p5 = 2'(p5);
       job.stimulus = "file";
-      for (int unsigned n = 0; n < (1 << p2); n++) begin
+      env.mem.fill(job.desc.dst_addr, job.span_size(), 32'hDEAD_BEEF);
+      for (int unsigned n = 0; n < job.full_size(); n++) begin
         ppl_sample_t sample;
         if ($fscanf(in_file, " %d %d", i, q) != 2) begin
           ppl_tb_log::error($sformatf(
