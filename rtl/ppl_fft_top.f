@@ -29,6 +29,8 @@ rtl/ppl_drain_peak.sv
 rtl/ppl_fifo.sv
 rtl/ppl_job_queue.sv
 rtl/ppl_job_queue_check.sv
+rtl/ppl_load_map.sv
+rtl/ppl_load_window.sv
 rtl/ppl_load.sv
 rtl/ppl_plan.sv
 rtl/ppl_regs.sv

@@ -45,63 +45,60 @@ module ppl_load
   localparam int unsigned BeatWidth = IndexWidth - $clog2(BeatSamples);
   localparam int unsigned LaneShift = $clog2(BeatSamples);
   localparam logic [ContextWidth-1:0] LastContext = ContextWidth'(Contexts - 1);
+  localparam int unsigned WindowRows = 20;
+  localparam int unsigned WindowCountWidth = $clog2(WindowRows + 1);
 
   typedef logic [ContextWidth-1:0] context_t;
 
   // contexts
-  logic         [   Contexts-1:0]                  ctx_valid_q;
-  logic         [   Contexts-1:0]                  ctx_rejected_q;
-  logic         [   Contexts-1:0]                  ctx_claimed_q;
-  logic         [   Contexts-1:0]                  ctx_issued_q;
-  logic         [   Contexts-1:0]                  ctx_receiving_q;
-  logic         [   Contexts-1:0]                  ctx_dropping_q;
-  logic         [   Contexts-1:0]                  ctx_loaded_q;
-  logic         [   Contexts-1:0]                  ctx_failed_q;
-  logic         [   Contexts-1:0][  BeatWidth-1:0] ctx_beat_q;
-  logic         [   Contexts-1:0][BufferWidth-1:0] ctx_buffer_q;
-  logic         [   Contexts-1:0][  PeakWidth-1:0] ctx_peak_q;
-  ppl_planned_t [   Contexts-1:0]                  ctx_job_q;
+  logic         [  Contexts-1:0]                  ctx_valid_q;
+  logic         [  Contexts-1:0]                  ctx_rejected_q;
+  logic         [  Contexts-1:0]                  ctx_claimed_q;
+  logic         [  Contexts-1:0]                  ctx_issued_q;
+  logic         [  Contexts-1:0]                  ctx_receiving_q;
+  logic         [  Contexts-1:0]                  ctx_dropping_q;
+  logic         [  Contexts-1:0]                  ctx_loaded_q;
+  logic         [  Contexts-1:0]                  ctx_failed_q;
+  logic         [  Contexts-1:0][  BeatWidth-1:0] ctx_beat_q;
+  logic         [  Contexts-1:0][BufferWidth-1:0] ctx_buffer_q;
+  logic         [  Contexts-1:0][  PeakWidth-1:0] ctx_peak_q;
+  ppl_planned_t [  Contexts-1:0]                  ctx_job_q;
 
-  context_t                                        head_q;
-  context_t                                        tail_q;
-  context_t                                        issue_q;
-  logic         [ CountWidth-1:0]                  count_q;
+  context_t                                       head_q;
+  context_t                                       tail_q;
+  context_t                                       issue_q;
+  logic         [CountWidth-1:0]                  count_q;
 
-  logic                                            alloc;
-  logic                                            dealloc;
-  logic                                            claim_fire;
-  logic                                            request_fire;
-  logic                                            skip;
-  logic                                            beat_fire;
-  context_t                                        beat_ctx;
-  logic                                            beat_drop;
+  logic                                           alloc;
+  logic                                           dealloc;
+  logic                                           claim_fire;
+  logic                                           request_fire;
+  logic                                           skip;
+  logic                                           beat_fire;
+  context_t                                       beat_ctx;
+  logic                                           beat_drop;
 
-  // pipeline registers, stage 1 holds the beat, stage 2 the widened words, stage 3 the lanes
-  logic                                            s1_valid_q;
-  logic                                            s1_write_q;
-  logic                                            s1_end_q;
-  logic                                            s1_fail_q;
-  context_t                                        s1_ctx_q;
-  logic         [  BeatWidth-1:0]                  s1_beat_q;
-  ppl_sample_t  [BeatSamples-1:0]                  s1_sample_q;
+  // beat as it travels to the window
+  typedef struct packed {
+    logic write;
+    logic last;
+    logic drop;
+    ppl_word_t [BeatSamples-1:0] words;
+  } beat_t;
 
-  logic                                            s2_valid_q;
-  logic                                            s2_write_q;
-  logic                                            s2_end_q;
-  logic                                            s2_fail_q;
-  context_t                                        s2_ctx_q;
-  logic         [BeatSamples-1:0][ IndexWidth-1:0] s2_index_q;
-  ppl_word_t    [BeatSamples-1:0]                  s2_word_q;
-
-  logic                                            s3_write_q;
-  logic                                            s3_end_q;
-  logic                                            s3_fail_q;
-  context_t                                        s3_ctx_q;
-  logic         [  PeakWidth-1:0]                  s3_mag_q;
-  logic         [BufferWidth-1:0]                  s3_buffer_q;
-  logic         [BeatSamples-1:0][  BankWidth-1:0] s3_bank_q;
-  logic         [BeatSamples-1:0][OffsetWidth-1:0] s3_offset_q;
-  ppl_word_t    [BeatSamples-1:0]                  s3_word_q;
+  beat_t beat;
+  logic map_valid;
+  context_t map_ctx;
+  beat_t map_beat;
+  logic [BeatSamples-1:0][BankWidth-1:0] map_bank;
+  logic [BeatSamples-1:0][OffsetWidth-1:0] map_offset;
+  logic [PeakWidth-1:0] map_mag;
+  logic retire_valid;
+  context_t retire_ctx;
+  logic retire_last;
+  logic retire_fail;
+  logic retire_end;
+  logic [WindowCountWidth-1:0] reserved_q;
 
   function automatic context_t next_ctx(context_t ctx);
     return (ctx == LastContext) ? '0 : ctx + 1'b1;
@@ -124,12 +121,14 @@ module ppl_load
 
   always_comb begin
     rd_req_o.addr  = ctx_job_q[issue_q].job.src_addr;
-    rd_req_o.beats = DmaBeatsWidth'(1) << (ctx_job_q[issue_q].plan.n_log2 - 4'(LaneShift));
+    rd_req_o.beats = DmaBeatsWidth'(ctx_job_q[issue_q].plan.size >> LaneShift);
     rd_req_o.tag   = DmaTagWidth'(issue_q);
   end
 
   // read data
-  assign rd_data_ready_o = |ctx_receiving_q;
+  // Every accepted beat holds a window row from acceptance until its row retires, so a full
+  // window stops the bus before a beat could be lost in the map pipeline.
+  assign rd_data_ready_o = |ctx_receiving_q && (reserved_q != WindowCountWidth'(WindowRows));
   assign beat_fire = rd_data_valid_i && rd_data_ready_o;
   assign beat_ctx = context_t'(rd_data_i.tag);
   assign beat_drop = rd_data_i.error || ctx_dropping_q[beat_ctx];
@@ -144,7 +143,7 @@ module ppl_load
     assign alloc_here = alloc && (tail_q == context_t'(c));
     assign issue_here = issue_q == context_t'(c);
     assign beat_here  = beat_fire && (beat_ctx == context_t'(c));
-    assign end_here   = s3_end_q && (s3_ctx_q == context_t'(c));
+    assign end_here   = retire_end && (retire_ctx == context_t'(c));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -187,8 +186,8 @@ module ppl_load
           end
         end
         if (end_here) begin
-          ctx_loaded_q[c] <= !s3_fail_q;
-          ctx_failed_q[c] <= s3_fail_q;
+          ctx_loaded_q[c] <= !retire_fail;
+          ctx_failed_q[c] <= retire_fail;
         end
       end
     end
@@ -197,8 +196,8 @@ module ppl_load
       if (alloc_here) begin
         ctx_job_q[c]  <= planned_i;
         ctx_peak_q[c] <= '0;
-      end else if (s3_write_q && (s3_ctx_q == context_t'(c))) begin
-        ctx_peak_q[c] <= ctx_peak_q[c] | s3_mag_q;
+      end else if (map_valid && map_beat.write && (map_ctx == context_t'(c))) begin
+        ctx_peak_q[c] <= ctx_peak_q[c] | map_mag;
       end
       if (issue_here && claim_fire) begin
         ctx_buffer_q[c] <= claim_buffer_i;
@@ -231,135 +230,103 @@ module ppl_load
     end
   end
 
-  // stage 1, beat capture
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-      s1_write_q <= 1'b0;
-      s1_end_q   <= 1'b0;
-      s1_fail_q  <= 1'b0;
-    end else begin
-      s1_valid_q <= beat_fire;
-      s1_write_q <= beat_fire && !beat_drop;
-      s1_end_q   <= beat_fire && rd_data_i.last;
-      s1_fail_q  <= beat_drop;
+  // widen, negate Q of inverse jobs
+  always_comb begin
+    beat.write = !beat_drop;
+    beat.last  = rd_data_i.last;
+    beat.drop  = beat_drop;
+    for (int j = 0; j < BeatSamples; j++) begin
+      ppl_sample_t sample;
+      sample = rd_data_i.data[j*$bits(ppl_sample_t)+:$bits(ppl_sample_t)];
+      beat.words[j].i = WordWidth'(sample.i);
+      beat.words[j].q = ctx_job_q[beat_ctx].job.inverse ? -WordWidth'(sample.q) :
+          WordWidth'(sample.q);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (beat_fire) begin
-      s1_ctx_q    <= beat_ctx;
-      s1_beat_q   <= ctx_beat_q[beat_ctx];
-      s1_sample_q <= rd_data_i.data;
+  // storage index and bank of every lane
+  ppl_plan_t [Contexts-1:0] ctx_plans;
+  logic [Contexts-1:0] ctx_clear;
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_plans
+    assign ctx_plans[c] = ctx_job_q[c].plan;
+    assign ctx_clear[c] = alloc && (tail_q == context_t'(c));
+  end
+
+  ppl_load_map #(
+      .Contexts    (Contexts),
+      .ContextWidth(ContextWidth),
+      .payload_t   (beat_t)
+  ) u_map (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .plans_i       (ctx_plans),
+      .clear_i       (ctx_clear),
+      .beat_valid_i  (beat_fire),
+      .beat_ctx_i    (beat_ctx),
+      .beat_payload_i(beat),
+      .valid_o       (map_valid),
+      .ctx_o         (map_ctx),
+      .payload_o     (map_beat),
+      .bank_o        (map_bank),
+      .offset_o      (map_offset)
+  );
+
+  // beat peak
+  always_comb begin
+    map_mag = '0;
+    for (int j = 0; j < BeatSamples; j++) begin
+      map_mag = map_mag | word_magnitude(map_beat.words[j].i) | word_magnitude(map_beat.words[j].q);
     end
   end
 
-  // stage 2, widen and digit-reverse
-  ppl_plan_t s1_plan;
-  logic s1_inverse;
-  logic [BeatSamples-1:0][IndexWidth-1:0] s1_index;
-  ppl_word_t [BeatSamples-1:0] s1_word;
-
-  assign s1_plan = ctx_job_q[s1_ctx_q].plan;
-  assign s1_inverse = ctx_job_q[s1_ctx_q].job.inverse;
-
-  for (genvar j = 0; j < BeatSamples; j++) begin : g_widen
-    logic signed [WordWidth-1:0] q_wide;
-
-    assign q_wide = WordWidth'(s1_sample_q[j].q);
-    assign s1_word[j].i = WordWidth'(s1_sample_q[j].i);
-    assign s1_word[j].q = s1_inverse ? -q_wide : q_wide;
-
-    ppl_digit_reverse u_digit_reverse (
-        .plan_i  (s1_plan),
-        .sample_i({s1_beat_q, LaneShift'(j)}),
-        .index_o (s1_index[j])
-    );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-      s2_write_q <= 1'b0;
-      s2_end_q   <= 1'b0;
-      s2_fail_q  <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q;
-      s2_write_q <= s1_write_q;
-      s2_end_q   <= s1_end_q;
-      s2_fail_q  <= s1_fail_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      s2_ctx_q   <= s1_ctx_q;
-      s2_index_q <= s1_index;
-      s2_word_q  <= s1_word;
-    end
-  end
-
-  // stage 3, bank map and beat peak
-  ppl_plan_t s2_plan;
-  logic [BeatSamples-1:0][BankWidth-1:0] s2_bank;
-  logic [BeatSamples-1:0][OffsetWidth-1:0] s2_offset;
-  logic [PeakWidth-1:0] s2_mag;
-
-  assign s2_plan = ctx_job_q[s2_ctx_q].plan;
-
-  for (genvar j = 0; j < BeatSamples; j++) begin : g_map
-    ppl_bank_map u_bank_map (
-        .plan_i  (s2_plan),
-        .index_i (s2_index_q[j]),
-        .bank_o  (s2_bank[j]),
-        .offset_o(s2_offset[j])
-    );
-  end
+  // write window
+  ppl_lane_t [BeatSamples-1:0] entry_lanes;
 
   always_comb begin
-    s2_mag = '0;
     for (int j = 0; j < BeatSamples; j++) begin
-      s2_mag = s2_mag | word_magnitude(s2_word_q[j].i) | word_magnitude(s2_word_q[j].q);
+      entry_lanes[j].valid  = map_beat.write;
+      entry_lanes[j].bank   = map_bank[j];
+      entry_lanes[j].offset = map_offset[j];
+      entry_lanes[j].data   = map_beat.words[j];
     end
   end
 
+  ppl_load_window #(
+      .Rows        (WindowRows),
+      .ContextWidth(ContextWidth)
+  ) u_window (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .entry_valid_i (map_valid),
+      .entry_buffer_i(ctx_buffer_q[map_ctx]),
+      .entry_ctx_i   (map_ctx),
+      .entry_last_i  (map_beat.last),
+      .entry_fail_i  (map_beat.last && map_beat.drop),
+      .entry_lanes_i (entry_lanes),
+      .write_o       (write_o),
+      .retire_valid_o(retire_valid),
+      .retire_ctx_o  (retire_ctx),
+      .retire_last_o (retire_last),
+      .retire_fail_o (retire_fail)
+  );
+
+  assign retire_end = retire_valid && retire_last;
+
+  // rows held by beats in the map pipeline or the window
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_write_q <= 1'b0;
-      s3_end_q   <= 1'b0;
-      s3_fail_q  <= 1'b0;
-    end else begin
-      s3_write_q <= s2_write_q;
-      s3_end_q   <= s2_end_q;
-      s3_fail_q  <= s2_end_q && s2_fail_q;
+      reserved_q <= '0;
+    end else if (beat_fire && !retire_valid) begin
+      reserved_q <= reserved_q + 1'b1;
+    end else if (retire_valid && !beat_fire) begin
+      reserved_q <= reserved_q - 1'b1;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (s2_valid_q) begin
-      s3_ctx_q    <= s2_ctx_q;
-      s3_mag_q    <= s2_mag;
-      s3_buffer_q <= ctx_buffer_q[s2_ctx_q];
-      s3_bank_q   <= s2_bank;
-      s3_offset_q <= s2_offset;
-      s3_word_q   <= s2_word_q;
-    end
-  end
-
-  always_comb begin
-    write_o = '0;
-    write_o.buffer = s3_buffer_q;
-    for (int j = 0; j < BeatSamples; j++) begin
-      write_o.lanes[j].valid  = s3_write_q;
-      write_o.lanes[j].bank   = s3_bank_q[j];
-      write_o.lanes[j].offset = s3_offset_q[j];
-      write_o.lanes[j].data   = s3_word_q[j];
-    end
-  end
-
-  // a failed job gives its buffer back once its last beat has passed the write stage
-  assign release_valid_o  = s3_end_q && s3_fail_q;
-  assign release_buffer_o = ctx_buffer_q[s3_ctx_q];
+  // a failed job gives its buffer back once its last row has left the window
+  assign release_valid_o  = retire_end && retire_fail;
+  assign release_buffer_o = ctx_buffer_q[retire_ctx];
 
   // head of the queue
   ppl_planned_t head_job;
@@ -412,12 +379,12 @@ module ppl_load
   // read data belongs to a receiving context
   a_beat_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_data_valid_i |-> rd_data_ready_o && ctx_receiving_q[beat_ctx]);
+      rd_data_valid_i |-> ctx_receiving_q[beat_ctx]);
   a_beat_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       beat_fire && !beat_drop |->
       rd_data_i.last == (DmaBeatsWidth'(ctx_beat_q[beat_ctx]) + 1'b1 ==
-      DmaBeatsWidth'(1) << (ctx_job_q[beat_ctx].plan.n_log2 - 4'(LaneShift))));
+      DmaBeatsWidth'(ctx_job_q[beat_ctx].plan.size >> LaneShift)));
 
   // queue invariants
   a_count_range :
@@ -426,7 +393,10 @@ module ppl_load
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(loaded_valid_o && token_valid_o));
   a_release_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_valid_o |-> ctx_claimed_q[s3_ctx_q] && !ctx_failed_q[s3_ctx_q]);
+      release_valid_o |-> ctx_claimed_q[retire_ctx] && !ctx_failed_q[retire_ctx]);
+  a_reserved_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reserved_q <= WindowCountWidth'(WindowRows));
 
   if (Contexts < 1 || Contexts > (1 << DmaTagWidth)) begin : g_bad_contexts
     $error("ppl_load needs between one and 2^DmaTagWidth contexts");

@@ -1,8 +1,6 @@
 package buffers_ref_pkg;
 
-  import ppl_pkg::*;
-
-  // radix r_p of pass p for N = 2^log2n
+  // radix r_p of pass p of the 2-group for N2 = 2^log2n
   function automatic int radix(int log2n, int p);
     if (p > 0) begin
       return 8;
@@ -14,18 +12,65 @@ package buffers_ref_pkg;
     endcase
   endfunction
 
-  function automatic int num_passes(int log2n);
-    return (log2n + 2) / 3;
+  function automatic int mag(int value);
+    return (value < 0) ? -value - 1 : value;
   endfunction
 
-  // digit reversal rev(t) = sum of d_p * N / L_p
-  function automatic int reverse(int log2n, int t);
-    int n = 1 << log2n;
+  // sizes of every class, N = 2^p2 * 3^p3 * 5^p5
+  typedef struct {
+    int p2;
+    int p3;
+    int p5;
+  } size_t;
+
+  function automatic int power(int base, int exponent);
+    int result = 1;
+    for (int i = 0; i < exponent; i++) begin
+      result *= base;
+    end
+    return result;
+  endfunction
+
+  function automatic int size_of(size_t size);
+    return power(2, size.p2) * power(3, size.p3) * power(5, size.p5);
+  endfunction
+
+  function automatic void legal_sizes(ref size_t sizes[$]);
+    sizes.delete();
+    for (int p2 = 0; p2 <= 12; p2++) begin
+      for (int p3 = 0; p3 <= 7; p3++) begin
+        for (int p5 = 0; p5 <= 3; p5++) begin
+          size_t size = '{p2: p2, p3: p3, p5: p5};
+          bit ofdm = p2 >= 7 && p3 == 0 && p5 == 0;
+          bit precoding = p2 >= 2 && p3 >= 1 && size_of(size) <= 3240;
+          if (ofdm || precoding) begin
+            sizes.push_back(size);
+          end
+        end
+      end
+    end
+  endfunction
+
+  // radix r_q of group g (2, 3 or 5) with exponent e
+  function automatic int group_radix(int g, int exponent, int q);
+    if (g != 2) begin
+      return g;
+    end
+    return (q == 0) ? radix(exponent, 0) : 8;
+  endfunction
+
+  function automatic int group_passes(int g, int exponent);
+    return (g == 2) ? (exponent + 2) / 3 : exponent;
+  endfunction
+
+  // rev_g(t) = sum of d_p * N_g / L_p
+  function automatic int group_reverse(int g, int exponent, int t);
+    int n = power(g, exponent);
     int span = 1;
     int rest = t;
     int result = 0;
-    for (int p = 0; p < num_passes(log2n); p++) begin
-      int r = radix(log2n, p);
+    for (int q = 0; q < group_passes(g, exponent); q++) begin
+      int r = group_radix(g, exponent, q);
       int digit = rest % r;
       rest = rest / r;
       span = span * r;
@@ -34,89 +79,76 @@ package buffers_ref_pkg;
     return result;
   endfunction
 
-  // bank = (8 / r_0 * d_0 + d_1 + ... + d_(P-1)) mod 8, offset = t / 8
-  function automatic void bank_place(int log2n, int t, output int bank, output int offset);
-    int rest = t;
+  function automatic int inverse_mod(int value, int modulus);
+    if (modulus == 1) begin
+      return 0;
+    end
+    for (int c = 1; c < modulus; c++) begin
+      if ((value * c) % modulus == 1) begin
+        return c;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int digit_sum(int value, int base);
     int sum = 0;
-    for (int p = 0; p < num_passes(log2n); p++) begin
-      int r = radix(log2n, p);
+    while (value > 0) begin
+      sum += value % base;
+      value = value / base;
+    end
+    return sum;
+  endfunction
+
+  // load map: A_0[t] holds sample sample_of[t], -1 where no sample lands
+  function automatic void load_order(size_t size, ref int sample_of[]);
+    int n = size_of(size);
+    int groups[3] = '{2, 3, 5};
+    int exponents[3] = '{size.p2, size.p3, size.p5};
+    int points[3];
+    int c[3];
+    int unreverse[3][];
+    sample_of = new[n];
+    foreach (sample_of[t]) begin
+      sample_of[t] = -1;
+    end
+    for (int g = 0; g < 3; g++) begin
+      points[g] = power(groups[g], exponents[g]);
+      c[g] = inverse_mod((n / points[g]) % points[g], points[g]);
+      unreverse[g] = new[points[g]];
+      for (int t = 0; t < points[g]; t++) begin
+        unreverse[g][group_reverse(groups[g], exponents[g], t)] = t;
+      end
+    end
+    for (int sample = 0; sample < n; sample ++) begin
+      int t[3];
+      int index;
+      for (int g = 0; g < 3; g++) begin
+        t[g] = unreverse[g][(sample*c[g])%points[g]];
+      end
+      index = t[0] + points[0] * t[1] + points[0] * points[1] * t[2];
+      if (sample_of[index] >= 0) begin
+        sample_of[index] = -2;
+      end else begin
+        sample_of[index] = sample;
+      end
+    end
+  endfunction
+
+  // bank = (8 / r_0 * d_0 + radix-8 digits of t2 + base-3 digits of t3 + base-5 digits of t5) mod 8
+  function automatic void storage_place(size_t size, int t, output int bank, output int offset);
+    int n2 = power(2, size.p2);
+    int n3 = power(3, size.p3);
+    int rest = t % n2;
+    int sum = digit_sum((t / n2) % n3, 3) + digit_sum(t / (n2 * n3), 5);
+    for (int q = 0; q < group_passes(2, size.p2); q++) begin
+      int r = group_radix(2, size.p2, q);
       int digit = rest % r;
       rest = rest / r;
-      sum += (p == 0) ? digit * (8 / r) : digit;
+      sum += (q == 0) ? digit * (8 / r) : digit;
     end
     bank   = sum % 8;
     offset = t / 8;
-  endfunction
-
-  function automatic int mag(int value);
-    return (value < 0) ? -value - 1 : value;
-  endfunction
-
-  function automatic int bit_length(int value);
-    int b = 0;
-    while (value > 0) begin
-      b++;
-      value = value / 2;
-    end
-    return b;
-  endfunction
-
-  // v / 2^k rounded to nearest, ties to even
-  function automatic longint round_even(longint value, int k);
-    longint scale;
-    longint floor_q;
-    longint remainder;
-    if (k == 0) begin
-      return value;
-    end
-    scale   = longint'(1) << k;
-    floor_q = value / scale;
-    if (value % scale != 0 && value < 0) begin
-      floor_q = floor_q - 1;
-    end
-    remainder = value - floor_q * scale;
-    if (2 * remainder > scale) begin
-      return floor_q + 1;
-    end
-    if (2 * remainder == scale && (floor_q % 2 != 0)) begin
-      return floor_q + 1;
-    end
-    return floor_q;
-  endfunction
-
-  function automatic longint shift(longint value, int s);
-    if (s > 0) begin
-      return round_even(value, s);
-    end
-    return value * (longint'(1) << (-s));
-  endfunction
-
-  function automatic int saturate16(longint value, ref int events);
-    if (value > 32767) begin
-      events++;
-      return 32767;
-    end
-    if (value < -32768) begin
-      events++;
-      return -32768;
-    end
-    return int'(value);
-  endfunction
-
-  // smallest s from -15 to 5 with which neither end of the output range clamps
-  function automatic int output_shift(ppl_mode_e mode, longint high, longint low, int out_shift);
-    if (mode == ModeFixed) begin
-      return out_shift;
-    end
-    if (mode == ModeUnscaled) begin
-      return 0;
-    end
-    for (int s = -15; s < 5; s++) begin
-      if (shift(high, s) <= 32767 && shift(low, s) >= -32768) begin
-        return s;
-      end
-    end
-    return 5;
   endfunction
 
 endpackage

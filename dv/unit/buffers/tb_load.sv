@@ -3,14 +3,16 @@
 module tb_load;
 
   import ppl_pkg::*;
+  import ppl_plan_pkg::*;
   import buffers_ref_pkg::*;
 
-  localparam int WatchdogCycles = 400000;
+  localparam int WatchdogCycles = 2000000;
   localparam int BurstBeats = 16;
 
   typedef struct {
     int id;
-    int log2n;
+    size_t size;
+    int n;
     bit inverse;
     ppl_err_e error;
     int error_beat;
@@ -18,6 +20,7 @@ module tb_load;
     logic [AddrWidth-1:0] src_addr;
     ppl_sample_t samples[];
     int buffer;
+    int words_written;
     bit released;
     bit presented;
   } job_t;
@@ -130,6 +133,14 @@ module tb_load;
   int max_outstanding = 0;
   int loaded_count = 0;
   int token_count = 0;
+  size_t sizes[$];
+
+  // rate check
+  bit rate_check = 1'b0;
+  int ready_drops = 0;
+  int worst_reserved = 0;
+  int worst_rows = 0;
+  int worst_words = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -146,20 +157,17 @@ module tb_load;
     return word;
   endfunction
 
-  function automatic int first_log2(int log2n);
-    case (log2n % 3)
-      1: return 1;
-      2: return 2;
-      default: return 3;
-    endcase
+  function automatic size_t power_of_two(int log2n);
+    return '{p2: log2n, p3: 0, p5: 0};
   endfunction
 
   // job with samples drawn from a few distributions
-  function automatic int new_job(int log2n, ppl_err_e error, int error_beat, int kind);
+  function automatic int new_job(size_t size, ppl_err_e error, int error_beat, int kind);
     job_t job;
-    int   n = 1 << log2n;
+    int   n = size_of(size);
     job.id = next_id++;
-    job.log2n = log2n;
+    job.size = size;
+    job.n = n;
     job.inverse = 1'($urandom_range(1));
     job.error = error;
     job.error_beat = error_beat;
@@ -183,6 +191,7 @@ module tb_load;
       endcase
     end
     job.buffer = -1;
+    job.words_written = 0;
     job.released = 1'b0;
     job.presented = 1'b0;
     jobs[job.id] = job;
@@ -197,7 +206,9 @@ module tb_load;
     p.job.seq = SeqWidth'(id);
     p.job.desc_index = RingIndexWidth'(id);
     p.job.tag = TagWidth'(id * 7);
-    p.job.p2 = 4'(job.log2n);
+    p.job.p2 = 4'(job.size.p2);
+    p.job.p3 = 3'(job.size.p3);
+    p.job.p5 = 2'(job.size.p5);
     p.job.inverse = job.inverse;
     p.job.mode = ModeDynamic;
     p.job.src_addr = job.src_addr;
@@ -206,9 +217,7 @@ module tb_load;
     p.job.dst_stride = 1;
     p.job.error = job.error;
     if (job.error == ErrNone) begin
-      p.plan.n_log2 = 4'(job.log2n);
-      p.plan.num_passes = 4'(num_passes(job.log2n));
-      p.plan.first_log2 = 2'(first_log2(job.log2n));
+      p.plan = plan_of(p.job);
     end
     return p;
   endfunction
@@ -300,13 +309,23 @@ module tb_load;
 
   // words of a job must all be in place when it is first presented
   function automatic void check_loaded_contents(job_t job);
-    int n = 1 << job.log2n;
+    int n = job.n;
+    int sample_of[];
     logic [PeakWidth-1:0] peak = '0;
+    load_order(job.size, sample_of);
+    if (job.words_written != n) begin
+      fail($sformatf("job %0d wrote %0d words, expected %0d", job.id, job.words_written, n));
+    end
     for (int t = 0; t < n; t++) begin
       int bank;
       int offset;
-      ppl_word_t expected = widen(job.samples[reverse(job.log2n, t)], job.inverse);
-      bank_place(job.log2n, t, bank, offset);
+      ppl_word_t expected;
+      if (sample_of[t] < 0) begin
+        fail($sformatf("reference load map of %0d points is not a bijection at %0d", n, t));
+        continue;
+      end
+      expected = widen(job.samples[sample_of[t]], job.inverse);
+      storage_place(job.size, t, bank, offset);
       words_checked++;
       if (stamp[job.buffer][bank][offset] != job.id) begin
         fail($sformatf("job %0d index %0d not written before the job was presented", job.id, t));
@@ -359,9 +378,47 @@ module tb_load;
             fail("two write lanes on one bank");
           end
           banks[lane.bank] = 1'b1;
-          mem[write.buffer][lane.bank][lane.offset] = lane.data;
+          if (owner[write.buffer] >= 0) begin
+            if (stamp[write.buffer][lane.bank][lane.offset] == owner[write.buffer]) begin
+              fail($sformatf(
+                   "job %0d wrote bank %0d offset %0d twice",
+                   owner[write.buffer],
+                   lane.bank,
+                   lane.offset
+                   ));
+            end
+            jobs[owner[write.buffer]].words_written++;
+          end
+          mem[write.buffer][lane.bank][lane.offset]   = lane.data;
           stamp[write.buffer][lane.bank][lane.offset] = owner[write.buffer];
         end
+      end
+    end
+
+    // the bus never waits at full rate
+    if (rate_check && rd_data_valid && !rd_data_ready) begin
+      ready_drops++;
+      fail($sformatf(
+           "read data ready low at beat %0d of a %0d-point job during the rate check",
+           beat_index,
+           jobs[beat_job].n
+           ));
+    end
+    if (int'(dut.reserved_q) > worst_reserved) begin
+      worst_reserved = int'(dut.reserved_q);
+    end
+    if (int'(dut.u_window.count_q) > worst_rows) begin
+      worst_rows = int'(dut.u_window.count_q);
+    end
+    begin
+      int words = 0;
+      for (int r = 0; r < int'(dut.u_window.count_q); r++) begin
+        for (int j = 0; j < BeatSamples; j++) begin
+          words += int'(dut.u_window.rows_q[r].lanes[j].valid);
+        end
+      end
+      if (words > worst_words) begin
+        worst_words = words;
       end
     end
 
@@ -412,7 +469,7 @@ module tb_load;
         t.beats = int'(rd_req.beats);
         t.tag = int'(rd_req.tag);
         t.ready_cycle = cycle + $urandom_range(latency_min, latency_max);
-        if (t.beats != (1 << jobs[t.id].log2n) / BeatSamples || jobs[t.id].buffer < 0) begin
+        if (t.beats != jobs[t.id].n / BeatSamples || jobs[t.id].buffer < 0) begin
           fail($sformatf("read request of job %0d for %0d beats", t.id, t.beats));
         end
         if (transfers.size() != 0 && t.ready_cycle < transfers[$].ready_cycle) begin
@@ -546,31 +603,19 @@ module tb_load;
     end
   endtask
 
-  function automatic int random_log2n();
-    int pick = $urandom_range(99);
-    if (pick < 40) return 7;
-    if (pick < 65) return 8;
-    if (pick < 85) return 9;
-    if (pick < 93) return 10;
-    if (pick < 97) return 11;
-    return 12;
+  function automatic size_t random_size();
+    size_t size;
+    do begin
+      size = sizes[$urandom_range(sizes.size()-1)];
+    end while (size_of(
+        size
+    ) > 1024 && $urandom_range(
+        3
+    ) != 0);
+    return size;
   endfunction
 
-  initial begin
-    int start;
-    reset_cycles = 2;
-    wait (rst_ni);
-
-    // every size once, forward and inverse, with full-scale and edge samples
-    start = errors;
-    for (int log2n = 7; log2n <= 12; log2n++) begin
-      void'(new_job(log2n, ErrNone, -1, log2n % 4));
-    end
-    wait_drained();
-    scenario("every size", start);
-
-    // back-to-back small jobs at 100-cycle latency: the second read goes out under the first
-    start = errors;
+  task automatic set_full_rate();
     latency_min = 100;
     latency_max = 100;
     beat_percent = 100;
@@ -579,12 +624,64 @@ module tb_load;
     head_ready_percent = 100;
     hold_min = 5;
     hold_max = 5;
+  endtask
+
+  task automatic set_random_rate();
+    latency_min = 20;
+    latency_max = 120;
+    beat_percent = 85;
+    request_ready_percent = 70;
+    claim_percent = 70;
+    head_ready_percent = 60;
+    hold_min = 20;
+    hold_max = 150;
+  endtask
+
+  initial begin
+    int start;
+    reset_cycles = 2;
+    legal_sizes(sizes);
+    if (sizes.size() != 59) begin
+      fail($sformatf("%0d legal sizes, expected 59", sizes.size()));
+    end
+    wait (rst_ni);
+
+    // every size forward and inverse, with full-scale and edge samples
+    start = errors;
+    foreach (sizes[k]) begin
+      for (int inverse = 0; inverse < 2; inverse++) begin
+        int id = new_job(sizes[k], ErrNone, -1, (k + inverse) % 4);
+        jobs[id].inverse = 1'(inverse);
+      end
+    end
+    wait_drained();
+    scenario("every size", start);
+
+    // R data every cycle for every size, back to back: the bus must never wait on the window
+    start = errors;
+    set_full_rate();
+    worst_reserved = 0;
+    worst_rows = 0;
+    worst_words = 0;
+    rate_check = 1'b1;
+    foreach (sizes[k]) begin
+      void'(new_job(sizes[k], ErrNone, -1, k % 4));
+    end
+    wait_drained();
+    rate_check = 1'b0;
+    $display(
+        "full rate: %0d ready drops, worst %0d rows reserved, %0d rows and %0d words in the window",
+        ready_drops, worst_reserved, worst_rows, worst_words);
+    scenario("full rate", start);
+
+    // back-to-back small jobs at 100-cycle latency: the second read goes out under the first
+    start = errors;
     max_outstanding = 0;
     begin
       longint first_cycle;
       first_cycle = cycle;
       for (int j = 0; j < 8; j++) begin
-        void'(new_job(7, ErrNone, -1, 0));
+        void'(new_job(power_of_two(7), ErrNone, -1, 0));
       end
       wait_drained();
       $display("eight 128-point loads in %0d cycles, %0d reads outstanding at most",
@@ -597,30 +694,27 @@ module tb_load;
 
     // read errors: first beat, last beat, mid-transfer with further bursts in flight
     start = errors;
-    latency_min = 20;
-    latency_max = 120;
-    beat_percent = 85;
-    request_ready_percent = 70;
-    claim_percent = 70;
-    head_ready_percent = 60;
-    hold_min = 20;
-    hold_max = 150;
-    void'(new_job(8, ErrNone, 0, 0));
-    void'(new_job(8, ErrNone, 63, 0));
-    void'(new_job(10, ErrNone, 37, 0));
-    void'(new_job(7, ErrNone, 31, 0));
-    void'(new_job(12, ErrNone, 500, 0));
+    set_random_rate();
+    void'(new_job(power_of_two(8), ErrNone, 0, 0));
+    void'(new_job(power_of_two(8), ErrNone, 63, 0));
+    void'(new_job(power_of_two(10), ErrNone, 37, 0));
+    void'(new_job(power_of_two(7), ErrNone, 31, 0));
+    void'(new_job(power_of_two(12), ErrNone, 500, 0));
+    void'(new_job('{p2: 2, p3: 1, p5: 0}, ErrNone, 2, 0));
+    void'(new_job('{p2: 3, p3: 4, p5: 1}, ErrNone, 809, 0));
+    void'(new_job('{p2: 2, p3: 6, p5: 0}, ErrNone, 100, 0));
+    void'(new_job('{p2: 4, p3: 1, p5: 2}, ErrNone, 0, 0));
     wait_drained();
     scenario("read errors", start);
 
     // an illegal job right behind a failing one comes out after it
     start = errors;
-    void'(new_job(9, ErrNone, 20, 0));
-    void'(new_job(7, ErrSize, -1, 0));
-    void'(new_job(7, ErrNone, -1, 0));
-    void'(new_job(8, ErrAddress, -1, 0));
-    void'(new_job(7, ErrNone, 3, 0));
-    void'(new_job(7, ErrNotSupported, -1, 0));
+    void'(new_job(power_of_two(9), ErrNone, 20, 0));
+    void'(new_job(power_of_two(7), ErrSize, -1, 0));
+    void'(new_job('{p2: 2, p3: 2, p5: 1}, ErrNone, -1, 0));
+    void'(new_job(power_of_two(8), ErrAddress, -1, 0));
+    void'(new_job('{p2: 3, p3: 1, p5: 1}, ErrNone, 3, 0));
+    void'(new_job(power_of_two(7), ErrNotSupported, -1, 0));
     wait_drained();
     scenario("token order", start);
 
@@ -628,15 +722,15 @@ module tb_load;
     start = errors;
     for (int j = 0; j < 120; j++) begin
       int pick;
-      int log2n;
-      pick  = $urandom_range(99);
-      log2n = random_log2n();
+      size_t size;
+      pick = $urandom_range(99);
+      size = random_size();
       if (pick < 12) begin
-        void'(new_job(log2n, ppl_err_e'($urandom_range(1, 6)), -1, 0));
+        void'(new_job(size, ppl_err_e'($urandom_range(1, 6)), -1, 0));
       end else if (pick < 24) begin
-        void'(new_job(log2n, ErrNone, $urandom_range((1 << log2n) / BeatSamples - 1), 0));
+        void'(new_job(size, ErrNone, $urandom_range(size_of(size) / BeatSamples - 1), 0));
       end else begin
-        void'(new_job(log2n, ErrNone, -1, $urandom_range(3)));
+        void'(new_job(size, ErrNone, -1, $urandom_range(3)));
       end
     end
     wait_drained();
@@ -645,16 +739,17 @@ module tb_load;
     // reset with reads in flight, a new job in the first cycle after reset
     start = errors;
     for (int j = 0; j < 6; j++) begin
-      void'(new_job(9, ErrNone, (j == 3) ? 10 : -1, 0));
+      void'(new_job((j % 2 == 0) ? power_of_two(9) : '{p2: 3, p3: 3, p5: 0}, ErrNone,
+                    (j == 3) ? 10 : -1, 0));
     end
     repeat (400) @(negedge clk_i);
     reset_cycles  = 3;
     reset_request = 1'b1;
     offer_percent = 100;
     wait (!rst_ni);
-    void'(new_job(8, ErrNone, -1, 0));
-    void'(new_job(7, ErrStride, -1, 0));
-    void'(new_job(7, ErrNone, -1, 0));
+    void'(new_job(power_of_two(8), ErrNone, -1, 0));
+    void'(new_job(power_of_two(7), ErrStride, -1, 0));
+    void'(new_job('{p2: 2, p3: 1, p5: 1}, ErrNone, -1, 0));
     wait (rst_ni);
     #1;
     if (!planned_valid) begin

@@ -1,0 +1,456 @@
+module ppl_load_map
+  import ppl_pkg::*;
+#(
+    parameter int unsigned Contexts = 2,
+    parameter int unsigned ContextWidth = 1,
+    parameter type payload_t = logic
+) (
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    // only the size fields of the plans are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ppl_plan_t [Contexts-1:0] plans_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [Contexts-1:0] clear_i,
+
+    input logic                        beat_valid_i,
+    input logic     [ContextWidth-1:0] beat_ctx_i,
+    input payload_t                    beat_payload_i,
+
+    output logic                                         valid_o,
+    output logic     [ContextWidth-1:0]                  ctx_o,
+    output payload_t                                     payload_o,
+    output logic     [ BeatSamples-1:0][  BankWidth-1:0] bank_o,
+    output logic     [ BeatSamples-1:0][OffsetWidth-1:0] offset_o
+);
+
+  localparam int unsigned Terms = 1 + MaxDigits3 + MaxDigits5;
+  localparam int unsigned Level1 = Terms / 2;
+  localparam int unsigned Level2 = 3;
+  localparam int unsigned Level3 = 2;
+  localparam int unsigned Multiples5 = 4;
+  localparam int unsigned OddWidth = 4;
+
+  typedef logic [IndexWidth-1:0] index_t;
+  typedef logic [MaxDigits3-1:0][Digit3Width-1:0] digits3_t;
+  typedef logic [MaxDigits5-1:0][Digit5Width-1:0] digits5_t;
+
+  // lane j adds j * c_g to the beat base, the beat base advances by 4 * c_g
+  typedef struct packed {
+    index_t mask2;
+    logic [2:0] p3;
+    logic [1:0] p5;
+    index_t [BeatSamples-1:0] lane_step2;
+    digits3_t [BeatSamples-1:0] lane_step3;
+    digits5_t [BeatSamples-1:0] lane_step5;
+    index_t beat_step2;
+    digits3_t beat_step3;
+    digits5_t beat_step5;
+    index_t [MaxDigits3-1:0] place3;
+    index_t [MaxDigits5-1:0][Multiples5-1:0] place5;
+  } constants_t;
+
+  // digit vectors of p digits, the carry out of the top digit is dropped
+  function automatic digits3_t add3(digits3_t a, digits3_t b, logic [2:0] count);
+    digits3_t sum;
+    logic carry;
+    logic [2:0] total;
+    carry = 1'b0;
+    for (int i = 0; i < MaxDigits3; i++) begin
+      total  = 3'(a[i]) + 3'(b[i]) + 3'(carry);
+      carry  = total >= 3'd3;
+      sum[i] = carry ? Digit3Width'(total - 3'd3) : Digit3Width'(total);
+      if (3'(i) >= count) begin
+        sum[i] = '0;
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic digits5_t add5(digits5_t a, digits5_t b, logic [1:0] count);
+    digits5_t sum;
+    logic carry;
+    logic [3:0] total;
+    carry = 1'b0;
+    for (int i = 0; i < MaxDigits5; i++) begin
+      total  = 4'(a[i]) + 4'(b[i]) + 4'(carry);
+      carry  = total >= 4'd5;
+      sum[i] = carry ? Digit5Width'(total - 4'd5) : Digit5Width'(total);
+      if (2'(i) >= count) begin
+        sum[i] = '0;
+      end
+    end
+    return sum;
+  endfunction
+
+  // times 3 is a shift by one base-3 digit
+  function automatic digits3_t times3(digits3_t a, logic [2:0] count);
+    digits3_t product;
+    product = '0;
+    for (int i = 1; i < MaxDigits3; i++) begin
+      if (3'(i) < count) begin
+        product[i] = a[i-1];
+      end
+    end
+    return product;
+  endfunction
+
+  function automatic index_t digit_term3(logic [Digit3Width-1:0] digit, index_t place);
+    unique case (digit)
+      2'd1: return place;
+      2'd2: return place << 1;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic index_t digit_term5(logic [Digit5Width-1:0] digit,
+                                         index_t [Multiples5-1:0] place);
+    unique case (digit)
+      3'd1: return place[0];
+      3'd2: return place[1];
+      3'd3: return place[2];
+      3'd4: return place[3];
+      default: return '0;
+    endcase
+  endfunction
+
+  // per-context constants
+  // They settle two cycles after the plan is written. No beat of a job can arrive sooner than
+  // three cycles after its allocation, because the claim and the read request come first.
+  constants_t [Contexts-1:0] setup_q;
+  constants_t [Contexts-1:0] constants_q;
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_constants
+    // only the size fields of the plan are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    ppl_plan_t  plan;
+    /* verilator lint_on UNUSEDSIGNAL */
+    constants_t setup;
+    constants_t finish;
+
+    assign plan = plans_i[c];
+
+    always_comb begin
+      setup = '0;
+      setup.p3 = plan.p3;
+      setup.p5 = plan.p5;
+      for (int position = 0; position < IndexWidth; position++) begin
+        setup.mask2[position] = position < 32'(plan.n2_log2);
+      end
+
+      setup.lane_step2[1] = plan.c2;
+      setup.lane_step2[2] = (plan.c2 << 1) & setup.mask2;
+      setup.lane_step2[3] = (plan.c2 + (plan.c2 << 1)) & setup.mask2;
+      setup.beat_step2 = (plan.c2 << 2) & setup.mask2;
+
+      setup.lane_step3[1] = plan.c3;
+      setup.lane_step3[2] = add3(plan.c3, plan.c3, plan.p3);
+      setup.lane_step3[3] = times3(plan.c3, plan.p3);
+      setup.beat_step3 = add3(times3(plan.c3, plan.p3), plan.c3, plan.p3);
+
+      setup.lane_step5[1] = plan.c5;
+      setup.lane_step5[2] = add5(plan.c5, plan.c5, plan.p5);
+
+      // weight of digit i of n3 is place3[p3 - 1 - i]
+      for (int i = 0; i < MaxDigits3; i++) begin
+        for (int k = 0; k < MaxDigits3; k++) begin
+          if (i + k + 1 == 32'(plan.p3)) begin
+            setup.place3[i] = plan.place3[k];
+          end
+        end
+      end
+      for (int i = 0; i < MaxDigits5; i++) begin
+        for (int k = 0; k < MaxDigits5; k++) begin
+          if (i + k + 1 == 32'(plan.p5)) begin
+            setup.place5[i][0] = plan.place5[k];
+            setup.place5[i][1] = plan.place5[k] << 1;
+            setup.place5[i][3] = plan.place5[k] << 2;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      finish = setup_q[c];
+      finish.lane_step5[3] =
+          add5(setup_q[c].lane_step5[2], setup_q[c].lane_step5[1], setup_q[c].p5);
+      finish.beat_step5 = add5(setup_q[c].lane_step5[2], setup_q[c].lane_step5[2], setup_q[c].p5);
+      for (int i = 0; i < MaxDigits5; i++) begin
+        finish.place5[i][2] = setup_q[c].place5[i][0] + setup_q[c].place5[i][1];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      setup_q[c]     <= setup;
+      constants_q[c] <= finish;
+    end
+  end
+
+  // beat base per context, the indices of sample 4b
+  index_t   [Contexts-1:0] base2_q;
+  digits3_t [Contexts-1:0] base3_q;
+  digits5_t [Contexts-1:0] base5_q;
+
+  for (genvar c = 0; c < Contexts; c++) begin : g_base
+    logic advance;
+
+    assign advance = beat_valid_i && (beat_ctx_i == ContextWidth'(c));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        base2_q[c] <= '0;
+        base3_q[c] <= '0;
+        base5_q[c] <= '0;
+      end else if (clear_i[c]) begin
+        base2_q[c] <= '0;
+        base3_q[c] <= '0;
+        base5_q[c] <= '0;
+      end else if (advance) begin
+        base2_q[c] <= (base2_q[c] + constants_q[c].beat_step2) & constants_q[c].mask2;
+        base3_q[c] <= add3(base3_q[c], constants_q[c].beat_step3, constants_q[c].p3);
+        base5_q[c] <= add5(base5_q[c], constants_q[c].beat_step5, constants_q[c].p5);
+      end
+    end
+  end
+
+  // stage 1, beat base
+  logic                        s1_valid_q;
+  logic     [ContextWidth-1:0] s1_ctx_q;
+  payload_t                    s1_payload_q;
+  index_t                      s1_base2_q;
+  digits3_t                    s1_base3_q;
+  digits5_t                    s1_base5_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= beat_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_valid_i) begin
+      s1_ctx_q     <= beat_ctx_i;
+      s1_payload_q <= beat_payload_i;
+      s1_base2_q   <= base2_q[beat_ctx_i];
+      s1_base3_q   <= base3_q[beat_ctx_i];
+      s1_base5_q   <= base5_q[beat_ctx_i];
+    end
+  end
+
+  // stage 2, group indices of each lane
+  // each stage reads only its own fields of the constants
+  /* verilator lint_off UNUSEDSIGNAL */
+  constants_t                    s1_constants;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          s2_valid_q;
+  logic       [ContextWidth-1:0] s2_ctx_q;
+  payload_t                      s2_payload_q;
+  index_t     [ BeatSamples-1:0] s2_n2_q;
+  digits3_t   [ BeatSamples-1:0] s2_n3_q;
+  digits5_t   [ BeatSamples-1:0] s2_n5_q;
+
+  assign s1_constants = constants_q[s1_ctx_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q) begin
+      s2_ctx_q     <= s1_ctx_q;
+      s2_payload_q <= s1_payload_q;
+      for (int j = 0; j < BeatSamples; j++) begin
+        s2_n2_q[j] <= (s1_base2_q + s1_constants.lane_step2[j]) & s1_constants.mask2;
+        s2_n3_q[j] <= add3(s1_base3_q, s1_constants.lane_step3[j], s1_constants.p3);
+        s2_n5_q[j] <= add5(s1_base5_q, s1_constants.lane_step5[j], s1_constants.p5);
+      end
+    end
+  end
+
+  // stage 3, 2-group reversal, digit terms and the first level of the index sum
+  /* verilator lint_off UNUSEDSIGNAL */
+  constants_t s2_constants;
+  /* verilator lint_on UNUSEDSIGNAL */
+  index_t [BeatSamples-1:0] s2_t2;
+  index_t [BeatSamples-1:0][Terms-1:0] s2_term;
+  logic [BeatSamples-1:0][2:0][OddWidth-1:0] s2_odd;
+
+  logic s3_valid_q;
+  logic [ContextWidth-1:0] s3_ctx_q;
+  payload_t s3_payload_q;
+  index_t [BeatSamples-1:0] s3_t2_q;
+  index_t [BeatSamples-1:0][Level1-1:0] s3_sum_q;
+  logic [BeatSamples-1:0][2:0][OddWidth-1:0] s3_odd_q;
+
+  assign s2_constants = constants_q[s2_ctx_q];
+
+  for (genvar j = 0; j < BeatSamples; j++) begin : g_reverse
+    ppl_digit_reverse u_digit_reverse (
+        .plan_i  (plans_i[s2_ctx_q]),
+        .sample_i(s2_n2_q[j]),
+        .index_o (s2_t2[j])
+    );
+  end
+
+  always_comb begin
+    for (int j = 0; j < BeatSamples; j++) begin
+      s2_term[j][0] = s2_t2[j];
+      for (int i = 0; i < MaxDigits3; i++) begin
+        s2_term[j][1+i] = digit_term3(s2_n3_q[j][i], s2_constants.place3[i]);
+      end
+      for (int i = 0; i < MaxDigits5; i++) begin
+        s2_term[j][1+MaxDigits3+i] = digit_term5(s2_n5_q[j][i], s2_constants.place5[i]);
+      end
+
+      // digit sums of n3 and n5 in three groups
+      s2_odd[j][0] = OddWidth'(s2_n3_q[j][0]) + OddWidth'(s2_n3_q[j][1]) + OddWidth'(s2_n3_q[j][2]);
+      s2_odd[j][1] = OddWidth'(s2_n3_q[j][3]) + OddWidth'(s2_n3_q[j][4]) + OddWidth'(s2_n3_q[j][5]);
+      s2_odd[j][2] = OddWidth'(s2_n5_q[j][0]) + OddWidth'(s2_n5_q[j][1]) + OddWidth'(s2_n5_q[j][2]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      s3_ctx_q     <= s2_ctx_q;
+      s3_payload_q <= s2_payload_q;
+      s3_t2_q      <= s2_t2;
+      s3_odd_q     <= s2_odd;
+      for (int j = 0; j < BeatSamples; j++) begin
+        for (int k = 0; k < Level1; k++) begin
+          s3_sum_q[j][k] <= s2_term[j][2*k] + s2_term[j][2*k+1];
+        end
+      end
+    end
+  end
+
+  // stage 4, second level and the digit sum mod 8
+  logic s4_valid_q;
+  logic [ContextWidth-1:0] s4_ctx_q;
+  payload_t s4_payload_q;
+  index_t [BeatSamples-1:0] s4_t2_q;
+  index_t [BeatSamples-1:0][Level2-1:0] s4_sum_q;
+  logic [BeatSamples-1:0][BankWidth-1:0] s4_odd_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_valid_q) begin
+      s4_ctx_q     <= s3_ctx_q;
+      s4_payload_q <= s3_payload_q;
+      s4_t2_q      <= s3_t2_q;
+      for (int j = 0; j < BeatSamples; j++) begin
+        s4_odd_sum_q[j] <= BankWidth'(s3_odd_q[j][0] + s3_odd_q[j][1] + s3_odd_q[j][2]);
+        s4_sum_q[j][0]  <= s3_sum_q[j][0] + s3_sum_q[j][1];
+        s4_sum_q[j][1]  <= s3_sum_q[j][2] + s3_sum_q[j][3];
+        s4_sum_q[j][2]  <= s3_sum_q[j][4];
+      end
+    end
+  end
+
+  // stage 5, third level and the bank
+  // The bank depends only on t2 and the odd digit sum, so it is taken two stages before
+  // the full index is ready and the offset of the bank map is left unused.
+  logic [BeatSamples-1:0][BankWidth-1:0] s4_bank;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BeatSamples-1:0][OffsetWidth-1:0] s4_unused_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic s5_valid_q;
+  logic [ContextWidth-1:0] s5_ctx_q;
+  payload_t s5_payload_q;
+  index_t [BeatSamples-1:0][Level3-1:0] s5_sum_q;
+  logic [BeatSamples-1:0][BankWidth-1:0] s5_bank_q;
+
+  for (genvar j = 0; j < BeatSamples; j++) begin : g_bank
+    ppl_bank_map u_bank_map (
+        .plan_i   (plans_i[s4_ctx_q]),
+        .index_i  (s4_t2_q[j]),
+        .odd_sum_i(s4_odd_sum_q[j]),
+        .bank_o   (s4_bank[j]),
+        .offset_o (s4_unused_offset[j])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_valid_q <= 1'b0;
+    end else begin
+      s5_valid_q <= s4_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s4_valid_q) begin
+      s5_ctx_q     <= s4_ctx_q;
+      s5_payload_q <= s4_payload_q;
+      s5_bank_q    <= s4_bank;
+      for (int j = 0; j < BeatSamples; j++) begin
+        s5_sum_q[j][0] <= s4_sum_q[j][0] + s4_sum_q[j][1];
+        s5_sum_q[j][1] <= s4_sum_q[j][2];
+      end
+    end
+  end
+
+  // stage 6, storage index
+  logic s6_valid_q;
+  logic [ContextWidth-1:0] s6_ctx_q;
+  payload_t s6_payload_q;
+  index_t [BeatSamples-1:0] s6_index_q;
+  logic [BeatSamples-1:0][BankWidth-1:0] s6_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s6_valid_q <= 1'b0;
+    end else begin
+      s6_valid_q <= s5_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s5_valid_q) begin
+      s6_ctx_q     <= s5_ctx_q;
+      s6_payload_q <= s5_payload_q;
+      s6_bank_q    <= s5_bank_q;
+      for (int j = 0; j < BeatSamples; j++) begin
+        s6_index_q[j] <= s5_sum_q[j][0] + s5_sum_q[j][1];
+      end
+    end
+  end
+
+  assign valid_o   = s6_valid_q;
+  assign ctx_o     = s6_ctx_q;
+  assign payload_o = s6_payload_q;
+  assign bank_o    = s6_bank_q;
+
+  for (genvar j = 0; j < BeatSamples; j++) begin : g_offset
+    assign offset_o[j] = s6_index_q[j][IndexWidth-1:BankWidth];
+  end
+
+`ifndef SYNTHESIS
+  // the adder tree is written out for ten terms
+  if (Terms != 10) begin : g_bad_tree
+    $error("ppl_load_map expects ten index terms");
+  end
+`endif
+
+endmodule
