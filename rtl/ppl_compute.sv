@@ -36,9 +36,11 @@ module ppl_compute
   localparam int unsigned OutstandingWidth = 2;
   localparam int unsigned FixedShiftWidth = 3;
   localparam int unsigned StoreShiftWidth = 2;
+  localparam int unsigned GainWidth = 2;
   localparam int unsigned SatSumWidth = SatWidth + 1;
 
   typedef logic [NumLanes-1:0][IndexWidth-1:0] lane_index_t;
+  typedef logic [NumLanes-1:0][BankWidth-1:0] lane_odd_sum_t;
   typedef logic [NumTwiddlePorts-1:0][TwiddleIndexWidth-1:0] twiddle_index_t;
 
   typedef struct packed {
@@ -61,18 +63,19 @@ module ppl_compute
     logic                                 pass_last;
     logic                                 job_last;
     logic signed [ShiftWidth-1:0]         shift;
-    logic [StoreShiftWidth-1:0]           store_shift;
+    logic [GainWidth-1:0]                 gain;
     ppl_mode_e                            mode;
     logic [FixedShiftWidth-1:0]           next_fixed_shift;
   } side_t;
 
   typedef struct packed {
-    side_t                  side;
-    logic [BufferWidth-1:0] src;
-    logic                   first_pass;
-    logic                   pass_first;
-    ppl_radix_e             radix;
-    twiddle_index_t         twiddle;
+    side_t                      side;
+    logic [BufferWidth-1:0]     src;
+    logic                       first_pass;
+    logic                       pass_first;
+    ppl_radix_e                 radix;
+    logic [StoreShiftWidth-1:0] store_shift;
+    twiddle_index_t             twiddle;
   } group_t;
 
   typedef struct packed {
@@ -113,6 +116,7 @@ module ppl_compute
   logic           [    NumGenerators-1:0] gen_valid;
   logic           [    NumGenerators-1:0] gen_ready;
   lane_index_t                            gen_index       [    NumGenerators];
+  lane_odd_sum_t                          gen_odd_sum     [    NumGenerators];
   logic           [         NumLanes-1:0] gen_lane_valid  [    NumGenerators];
   twiddle_index_t                         gen_twiddle     [    NumGenerators];
   logic           [    NumGenerators-1:0] gen_last;
@@ -133,6 +137,7 @@ module ppl_compute
 
   // butterfly
   side_t                                  bf_side_in;
+  ppl_table_e                             twiddle_table;
   ppl_twiddle_t   [  NumTwiddlePorts-1:0] twiddle;
   logic                                   bf_valid;
   ppl_word_t      [         NumLanes-1:0] bf_data;
@@ -306,6 +311,7 @@ module ppl_compute
         .valid_o     (gen_valid[g]),
         .ready_i     (gen_ready[g]),
         .index_o     (gen_index[g]),
+        .odd_sum_o   (gen_odd_sum[g]),
         .lane_valid_o(gen_lane_valid[g]),
         .twiddle_o   (gen_twiddle[g]),
         .last_o      (gen_last[g])
@@ -347,10 +353,11 @@ module ppl_compute
   // bank and offset
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
     ppl_bank_map u_bank_map (
-        .plan_i  (issue_ctx.plan),
-        .index_i (gen_index[issue_sel_q][l]),
-        .bank_o  (issue_bank[l]),
-        .offset_o(issue_offset[l])
+        .plan_i   (issue_ctx.plan),
+        .index_i  (gen_index[issue_sel_q][l]),
+        .odd_sum_i(gen_odd_sum[issue_sel_q][l]),
+        .bank_o   (issue_bank[l]),
+        .offset_o (issue_offset[l])
     );
   end
 
@@ -365,13 +372,14 @@ module ppl_compute
     issue_group.side.pass_last        = gen_last[issue_sel_q];
     issue_group.side.job_last         = gen_last[issue_sel_q] && issue_ctx.last_pass;
     issue_group.side.shift            = issue_ctx.load_shift;
-    issue_group.side.store_shift      = issue_ctx.pass.store_shift;
+    issue_group.side.gain             = issue_ctx.pass.gain;
     issue_group.side.mode             = issue_ctx.mode;
     issue_group.side.next_fixed_shift = issue_ctx.next_fixed_shift;
     issue_group.src                   = issue_ctx.src;
     issue_group.first_pass            = issue_ctx.first_pass;
     issue_group.pass_first            = pass_fresh_q;
     issue_group.radix                 = issue_ctx.pass.radix;
+    issue_group.store_shift           = issue_ctx.pass.store_shift;
     issue_group.twiddle               = gen_twiddle[issue_sel_q];
   end
 
@@ -404,9 +412,18 @@ module ppl_compute
   end
 
   // twiddles meet the read data
+  always_comb begin
+    unique case (stage_q[TwiddleStage].radix)
+      Radix3:  twiddle_table = Table729;
+      Radix5:  twiddle_table = Table125;
+      default: twiddle_table = Table4096;
+    endcase
+  end
+
   ppl_twiddle u_twiddle (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
+      .table_i  (twiddle_table),
       .index_i  (stage_q[TwiddleStage].twiddle),
       .twiddle_o(twiddle)
   );
@@ -427,9 +444,10 @@ module ppl_compute
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .valid_i      (stage_valid_q[PoolReadLatency]),
+      .lane_valid_i (bf_side_in.lane_valid),
       .radix_i      (stage_q[PoolReadLatency].radix),
       .shift_i      (bf_side_in.shift),
-      .store_shift_i(bf_side_in.store_shift),
+      .store_shift_i(stage_q[PoolReadLatency].store_shift),
       .data_i       (rdata_i.data),
       .twiddle_i    (twiddle),
       .side_i       (bf_side_in),
@@ -513,7 +531,7 @@ module ppl_compute
       end
 
       if (last_write) begin
-        gain_q <= ExpWidth'(bf_side.shift) + ExpWidth'(signed'({1'b0, bf_side.store_shift}));
+        gain_q <= ExpWidth'(bf_side.shift) + ExpWidth'(signed'({1'b0, bf_side.gain}));
       end
       if (pass_end_q) begin
         exponent_q <= job_end_q ? '0 : exponent_sum;

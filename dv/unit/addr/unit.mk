@@ -2,8 +2,9 @@ ADDR_BUILD := build/addr
 ADDR_SEEDS := 1 2
 ADDR_SOURCES := \
   rtl/ppl_pkg.sv \
+  rtl/ppl_size_rom_pkg.sv \
+  rtl/ppl_plan_pkg.sv \
   rtl/ppl_plan.sv \
-  rtl/ppl_digit_reverse.sv \
   rtl/ppl_bank_map.sv \
   rtl/ppl_addr_gen.sv \
   dv/unit/addr/tb_addr.sv
@@ -11,7 +12,7 @@ ADDR_SOURCES := \
 .PHONY: test-addr
 test-addr:
 	mkdir -p $(ADDR_BUILD)
-	verilator --binary --timing --assert -Wno-WIDTH -Mdir $(ADDR_BUILD)/obj \
+	verilator --binary --timing --assert -Wno-WIDTH -j 4 -Mdir $(ADDR_BUILD)/obj \
 	  --top-module tb_addr -o tb_addr $(ADDR_SOURCES) > $(ADDR_BUILD)/build.log
 	for seed in $(ADDR_SEEDS); do \
 	  log=$(ADDR_BUILD)/tb_addr_$$seed.log; \

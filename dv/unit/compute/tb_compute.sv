@@ -6,6 +6,12 @@ module tb_compute;
   localparam int Seed = 20261;
   localparam longint WatchdogCycles = 2_000_000;
   localparam longint KernelK = 46341;
+  localparam longint KernelS3 = 56756;
+  localparam longint KernelK2 = 36636;
+  localparam longint KernelS1 = 62328;
+  localparam longint KernelS12 = 100850;
+  localparam longint KernelS1M2 = 23807;
+  localparam int MaxPrecoding = 3240;
   localparam int TwiddleBits = 16;
   localparam int OperandBits = 18;
   localparam int WordBits = 20;
@@ -24,7 +30,9 @@ module tb_compute;
 
   class job_c;
     int id;
-    int n_log2;
+    int p2;
+    int p3;
+    int p5;
     int n;
     int num_passes;
     ppl_mode_e mode;
@@ -32,7 +40,12 @@ module tb_compute;
     pattern_e pattern;
     logic [ScheduleWidth-1:0] schedule;
     int radix[];
-    int span[];
+    int offset_span[];
+    int length[];
+    int group_size[];
+    int stride[];
+    int table_size[];
+    int groups[];
     longint in_i[];
     longint in_q[];
     longint a_i[];
@@ -50,7 +63,7 @@ module tb_compute;
   endclass
 
   typedef struct {
-    int groups;
+    int groups[$];
     int passes;
     longint accept_cycle;
   } watch_t;
@@ -193,9 +206,10 @@ module tb_compute;
     return (b <= 17) ? b - 17 : b - 16;
   endfunction
 
-  function automatic void twiddle(input int k, output longint c, output longint d);
+  function automatic void twiddle(input int k, input int points, output longint c,
+                                  output longint d);
     real angle;
-    angle = 2.0 * 3.14159265358979323846 * real'(k) / 4096.0;
+    angle = 2.0 * 3.14159265358979323846 * real'(k) / real'(points);
     c = longint'($floor($cos(angle) * 65536.0 + 0.5));
     d = longint'($floor(-$sin(angle) * 65536.0 + 0.5));
   endfunction
@@ -277,12 +291,82 @@ module tb_compute;
     end
   endfunction
 
+  // -i * (x, y) = (y, -x)
+  function automatic void winograd3(input longint ti[8], input longint tq[8], output longint zi[8],
+                                    output longint zq[8]);
+    longint ui, uq, vi, vq, ci, cq, wi, wq;
+    ui = ti[1] + ti[2];
+    uq = tq[1] + tq[2];
+    vi = ti[1] - ti[2];
+    vq = tq[1] - tq[2];
+    ci = 2 * ti[0] - ui;
+    cq = 2 * tq[0] - uq;
+    wi = rnd(KernelS3 * vi, 15);
+    wq = rnd(KernelS3 * vq, 15);
+    zi[0] = 2 * ti[0] + 2 * ui;
+    zq[0] = 2 * tq[0] + 2 * uq;
+    zi[1] = ci + wq;
+    zq[1] = cq - wi;
+    zi[2] = ci - wq;
+    zq[2] = cq + wi;
+  endfunction
+
+  function automatic void winograd5(input longint ti[8], input longint tq[8], output longint zi[8],
+                                    output longint zq[8]);
+    longint a1i, a1q, b1i, b1q, a2i, a2q, b2i, b2q;
+    longint ai, aq, di, dq, bi, bq, ci, cq;
+    longint m2i, m2q, m3i, m3q, m4i, m4q, m5i, m5q;
+    longint p1i, p1q, p2i, p2q, q1i, q1q, q2i, q2q;
+    a1i = ti[1] + ti[4];
+    a1q = tq[1] + tq[4];
+    b1i = ti[1] - ti[4];
+    b1q = tq[1] - tq[4];
+    a2i = ti[2] + ti[3];
+    a2q = tq[2] + tq[3];
+    b2i = ti[2] - ti[3];
+    b2q = tq[2] - tq[3];
+    ai = a1i + a2i;
+    aq = a1q + a2q;
+    di = a1i - a2i;
+    dq = a1q - a2q;
+    bi = b1i + b2i;
+    bq = b1q + b2q;
+    m2i = rnd(KernelK2 * di, 14);
+    m2q = rnd(KernelK2 * dq, 14);
+    m3i = rnd(KernelS1 * bi, 14);
+    m3q = rnd(KernelS1 * bq, 14);
+    m4i = rnd(KernelS12 * b1i, 14);
+    m4q = rnd(KernelS12 * b1q, 14);
+    m5i = rnd(KernelS1M2 * b2i, 14);
+    m5q = rnd(KernelS1M2 * b2q, 14);
+    ci = 4 * ti[0] - ai;
+    cq = 4 * tq[0] - aq;
+    p1i = ci + m2i;
+    p1q = cq + m2q;
+    p2i = ci - m2i;
+    p2q = cq - m2q;
+    q1i = m3i - m5i;
+    q1q = m3q - m5q;
+    q2i = m4i - m3i;
+    q2q = m4q - m3q;
+    zi[0] = 4 * ti[0] + 4 * ai;
+    zq[0] = 4 * tq[0] + 4 * aq;
+    zi[1] = p1i + q1q;
+    zq[1] = p1q - q1i;
+    zi[4] = p1i - q1q;
+    zq[4] = p1q + q1i;
+    zi[2] = p2i + q2q;
+    zq[2] = p2q - q2i;
+    zi[3] = p2i - q2q;
+    zq[3] = p2q + q2i;
+  endfunction
+
   // reference passes of one job, unpipelined
   function automatic void predict(job_c j);
     longint ai[], aq[], bi[], bq[];
     longint oi[8], oq[8], ti[8], tq[8], yi[8], yq[8];
     longint c, d, prev_peak;
-    int s, g, r, span_before;
+    int s, g, h, r, span, length, group_size, stride, points, highs, index;
 
     ai = j.a_i;
     aq = j.a_q;
@@ -293,29 +377,68 @@ module tb_compute;
     prev_peak = j.load_peak;
     for (int p = 0; p < j.num_passes; p++) begin
       r = j.radix[p];
-      span_before = (p == 0) ? 1 : j.span[p-1];
+      span = j.offset_span[p];
+      length = j.length[p];
+      group_size = j.group_size[p];
+      stride = j.stride[p];
+      points = j.table_size[p];
+      highs = j.n / (stride * group_size);
       unique case (j.mode)
         ModeDynamic: s = dynamic_shift(prev_peak);
         ModeFixed: s = int'(j.schedule[3*p+:3]);
         default: s = 0;
       endcase
-      if (j.mode == ModeUnscaled) g = 0;
-      else g = (r == 8) ? 2 : (r == 4) ? 1 : 0;
+      unique case (r)
+        2: begin
+          g = 0;
+          h = 0;
+        end
+        4: begin
+          g = 1;
+          h = 1;
+        end
+        8: begin
+          g = 2;
+          h = 2;
+        end
+        3: begin
+          g = 1;
+          h = 2;
+        end
+        default: begin
+          g = 1;
+          h = 3;
+        end
+      endcase
+      if (j.mode == ModeUnscaled) begin
+        g = 0;
+        h = (r == 3) ? 1 : (r == 5) ? 2 : 0;
+      end
 
-      for (int b = 0; b < j.n; b += j.span[p]) begin
-        for (int jj = 0; jj < span_before; jj++) begin
-          for (int m = 0; m < r; m++) begin
-            oi[m] = sat(sh(ai[b+m*span_before+jj], s), OperandBits, j.sat);
-            oq[m] = sat(sh(aq[b+m*span_before+jj], s), OperandBits, j.sat);
-            twiddle((m * jj * 4096 / j.span[p]) % 4096, c, d);
-            ti[m] = rnd(oi[m] * c - oq[m] * d, TwiddleBits);
-            tq[m] = rnd(oi[m] * d + oq[m] * c, TwiddleBits);
-          end
-          if (r == 8) radix8(ti, tq, yi, yq);
-          else small_dft(r, ti, tq, yi, yq);
-          for (int k = 0; k < r; k++) begin
-            bi[b+k*span_before+jj] = sat(rnd(yi[k], g), WordBits, j.sat);
-            bq[b+k*span_before+jj] = sat(rnd(yq[k], g), WordBits, j.sat);
+      for (int low = 0; low < stride; low++) begin
+        for (int high = 0; high < highs; high++) begin
+          for (int b = 0; b < group_size; b += length) begin
+            for (int jj = 0; jj < span; jj++) begin
+              for (int m = 0; m < r; m++) begin
+                index = low + stride * (b + m * span + jj + group_size * high);
+                oi[m] = sat(sh(ai[index], s), OperandBits, j.sat);
+                oq[m] = sat(sh(aq[index], s), OperandBits, j.sat);
+                twiddle((m * jj * points / length) % points, points, c, d);
+                ti[m] = rnd(oi[m] * c - oq[m] * d, TwiddleBits);
+                tq[m] = rnd(oi[m] * d + oq[m] * c, TwiddleBits);
+              end
+              unique case (r)
+                8: radix8(ti, tq, yi, yq);
+                3: winograd3(ti, tq, yi, yq);
+                5: winograd5(ti, tq, yi, yq);
+                default: small_dft(r, ti, tq, yi, yq);
+              endcase
+              for (int k = 0; k < r; k++) begin
+                index = low + stride * (b + k * span + jj + group_size * high);
+                bi[index] = sat(rnd(yi[k], h), WordBits, j.sat);
+                bq[index] = sat(rnd(yq[k], h), WordBits, j.sat);
+              end
+            end
           end
         end
       end
@@ -336,28 +459,70 @@ module tb_compute;
     if (j.sat > 65535) j.sat = 65535;
   endfunction
 
-  // storage index to input sample
-  function automatic int reverse(job_c j, int t);
-    int rest;
-    int n;
-    rest = t;
-    n = 0;
+  function automatic int power(int base, int exponent);
+    int value = 1;
+    repeat (exponent) value *= base;
+    return value;
+  endfunction
+
+  // group split of a storage index, t = t2 + N2 * t3 + N2 * N3 * t5
+  function automatic void split(job_c j, int t, output int t2, output int t3, output int t5);
+    int n2 = power(2, j.p2);
+    int n3 = power(3, j.p3);
+    t2 = t % n2;
+    t3 = (t / n2) % n3;
+    t5 = t / (n2 * n3);
+  endfunction
+
+  // rev_g of a local index over the group's passes
+  function automatic int group_reverse(job_c j, int group, int local_index);
+    int rest = local_index;
+    int n = 0;
     for (int p = 0; p < j.num_passes; p++) begin
-      n += (rest % j.radix[p]) * (j.n / j.span[p]);
+      if (j.table_size[p] != ((group == 2) ? 4096 : (group == 3) ? 729 : 125)) continue;
+      n += (rest % j.radix[p]) * (j.group_size[p] / j.length[p]);
       rest = rest / j.radix[p];
     end
     return n;
   endfunction
 
+  // input sample that the load places at storage index t
+  function automatic int sample_of(job_c j, int t);
+    int t2, t3, t5;
+    longint n;
+    split(j, t, t2, t3, t5);
+    n = longint'(group_reverse(j, 2, t2)) * (j.n / power(2, j.p2)) +
+        longint'(group_reverse(j, 3, t3)) * (j.n / power(3, j.p3)) +
+        longint'(group_reverse(j, 5, t5)) * (j.n / power(5, j.p5));
+    return int'(n % j.n);
+  endfunction
+
+  // storage index of output sample k
+  function automatic int output_index(job_c j, int k);
+    int n2 = power(2, j.p2);
+    int n3 = power(3, j.p3);
+    int n5 = power(5, j.p5);
+    return (k % n2) + n2 * (k % n3) + n2 * n3 * (k % n5);
+  endfunction
+
+  // bank = (w0 * d0 + radix-8 digits of t2 + odd digit sum) mod 8
   function automatic logic [BankWidth-1:0] bank_of(job_c j, int t);
+    int t2, t3, t5;
     int sum;
-    int rest;
-    rest = t;
-    sum  = (8 / j.radix[0]) * (rest % j.radix[0]);
-    rest = rest / j.radix[0];
-    for (int p = 1; p < j.num_passes; p++) begin
-      sum += rest % 8;
-      rest = rest / 8;
+    split(j, t, t2, t3, t5);
+    sum = (8 / j.radix[0]) * (t2 % j.radix[0]);
+    t2  = t2 / j.radix[0];
+    while (t2 != 0) begin
+      sum += t2 % 8;
+      t2 = t2 / 8;
+    end
+    for (int i = 0; i < j.p3; i++) begin
+      sum += t3 % 3;
+      t3 /= 3;
+    end
+    for (int i = 0; i < j.p5; i++) begin
+      sum += t5 % 5;
+      t5 /= 5;
     end
     return BankWidth'(sum % 8);
   endfunction
@@ -368,51 +533,72 @@ module tb_compute;
     return v;
   endfunction
 
-  function automatic job_c make_job(int id, int n_log2, ppl_mode_e mode, bit inverse,
+  function automatic job_c make_job(int id, int p2, int p3, int p5, ppl_mode_e mode, bit inverse,
                                     pattern_e pattern);
     job_c j;
-    int   rem;
+    int   passes2;
+    int   first;
+    int   n2;
+    int   n3;
+    int   n5;
+    int   p;
     real  angle;
     j = new();
     j.id = id;
-    j.n_log2 = n_log2;
-    j.n = 1 << n_log2;
-    j.num_passes = (n_log2 + 2) / 3;
+    j.p2 = p2;
+    j.p3 = p3;
+    j.p5 = p5;
+    n2 = power(2, p2);
+    n3 = power(3, p3);
+    n5 = power(5, p5);
+    j.n = n2 * n3 * n5;
+    passes2 = (p2 + 2) / 3;
+    j.num_passes = passes2 + p3 + p5;
     j.mode = mode;
     j.inverse = inverse;
     j.pattern = pattern;
     j.radix = new[j.num_passes];
-    j.span = new[j.num_passes];
-    rem = n_log2 % 3;
-    j.radix[0] = (rem == 1) ? 2 : (rem == 2) ? 4 : 8;
-    j.span[0] = j.radix[0];
-    for (int p = 1; p < j.num_passes; p++) begin
-      j.radix[p] = 8;
-      j.span[p]  = j.span[p-1] * 8;
+    j.offset_span = new[j.num_passes];
+    j.length = new[j.num_passes];
+    j.group_size = new[j.num_passes];
+    j.stride = new[j.num_passes];
+    j.table_size = new[j.num_passes];
+    j.groups = new[j.num_passes];
+    first = (p2 % 3 == 1) ? 2 : (p2 % 3 == 2) ? 4 : 8;
+    for (p = 0; p < j.num_passes; p++) begin
+      if (p < passes2) begin
+        j.radix[p] = (p == 0) ? first : 8;
+        j.offset_span[p] = (p == 0) ? 1 : j.length[p-1];
+        j.group_size[p] = n2;
+        j.stride[p] = 1;
+        j.table_size[p] = 4096;
+      end else if (p < passes2 + p3) begin
+        j.radix[p] = 3;
+        j.offset_span[p] = (p == passes2) ? 1 : j.length[p-1];
+        j.group_size[p] = n3;
+        j.stride[p] = n2;
+        j.table_size[p] = 729;
+      end else begin
+        j.radix[p] = 5;
+        j.offset_span[p] = (p == passes2 + p3) ? 1 : j.length[p-1];
+        j.group_size[p] = n5;
+        j.stride[p] = n2 * n3;
+        j.table_size[p] = 125;
+      end
+      j.length[p] = j.offset_span[p] * j.radix[p];
+      if (p == 0) j.groups[p] = (j.n + 7) / 8;
+      else if (j.radix[p] == 3) j.groups[p] = j.n / 6;
+      else if (j.radix[p] == 5) j.groups[p] = j.n / 5;
+      else j.groups[p] = j.n / 8;
     end
 
     // schedule for fixed mode, zero elsewhere
     j.schedule = '0;
     if (mode == ModeFixed) begin
-      for (int p = 0; p < j.num_passes; p++) begin
+      for (p = 0; p < j.num_passes; p++) begin
         j.schedule[3*p+:3] = 3'($urandom_range(0, 7));
       end
       j.schedule[27:24] = 4'($urandom_range(0, 15));
-    end
-
-    // plan
-    j.plan = '0;
-    j.plan.n_log2 = 4'(n_log2);
-    j.plan.num_passes = (PassWidth + 1)'(j.num_passes);
-    j.plan.first_log2 = 2'((rem == 0) ? 3 : rem);
-    j.plan.output_shift = j.schedule[27:24];
-    for (int p = 0; p < j.num_passes; p++) begin
-      j.plan.passes[p].radix = (j.radix[p] == 2) ? Radix2 : (j.radix[p] == 4) ? Radix4 : Radix8;
-      j.plan.passes[p].span_log2 = 4'($clog2(p == 0 ? 1 : j.span[p-1]));
-      j.plan.passes[p].twiddle_shift = 4'(12 - $clog2(j.span[p]));
-      j.plan.passes[p].store_shift =
-          (mode == ModeUnscaled) ? 2'd0 : (j.radix[p] == 8) ? 2'd2 : (j.radix[p] == 4) ? 2'd1 : 2'd0;
-      j.plan.passes[p].fixed_shift = j.schedule[3*p+:3];
     end
 
     // descriptor fields are carried through unchanged
@@ -420,7 +606,9 @@ module tb_compute;
     j.job.seq = SeqWidth'(id);
     j.job.desc_index = RingIndexWidth'($urandom);
     j.job.tag = TagWidth'($urandom);
-    j.job.p2 = 4'(n_log2);
+    j.job.p2 = 4'(p2);
+    j.job.p3 = 3'(p3);
+    j.job.p5 = 2'(p5);
     j.job.inverse = inverse;
     j.job.mode = mode;
     j.job.src_addr = AddrWidth'({$urandom, $urandom}) & ~AddrWidth'(15);
@@ -429,6 +617,7 @@ module tb_compute;
     j.job.dst_stride = 1;
     j.job.schedule = j.schedule;
     j.job.error = ErrNone;
+    j.plan = ppl_plan_pkg::plan_of(j.job);
 
     // input
     j.in_i = new[j.n];
@@ -480,8 +669,8 @@ module tb_compute;
     j.a_q = new[j.n];
     j.load_peak = 0;
     for (int t = 0; t < j.n; t++) begin
-      j.a_i[t] = j.in_i[reverse(j, t)];
-      j.a_q[t] = inverse ? -j.in_q[reverse(j, t)] : j.in_q[reverse(j, t)];
+      j.a_i[t] = j.in_i[sample_of(j, t)];
+      j.a_q[t] = inverse ? -j.in_q[sample_of(j, t)] : j.in_q[sample_of(j, t)];
       if (pattern == PatWide) begin
         j.a_i[t] = longint'($urandom_range(0, 1048575)) - 524288;
         j.a_q[t] = longint'($urandom_range(0, 1048575)) - 524288;
@@ -516,8 +705,9 @@ module tb_compute;
         xr += real'(j.in_i[m]) * cos_table[index] - real'(j.in_q[m]) * sin_table[index];
         xi += real'(j.in_i[m]) * sin_table[index] + real'(j.in_q[m]) * cos_table[index];
       end
-      er = xr - real'(j.out_i[k]) * scale;
-      ei = xi - real'(j.inverse ? -j.out_q[k] : j.out_q[k]) * scale;
+      index = output_index(j, k);
+      er = xr - real'(j.out_i[index]) * scale;
+      ei = xi - real'(j.inverse ? -j.out_q[index] : j.out_q[index]) * scale;
       signal += xr * xr + xi * xi;
       noise += er * er + ei * ei;
     end
@@ -547,13 +737,14 @@ module tb_compute;
       j.buffer = load_claim_buffer;
       load_claim_valid <= 1'b0;
 
-      for (int k = 0; k < j.n / 8; k++) begin
+      for (int k = 0; k < j.groups[0]; k++) begin
         port = '0;
         port.buffer = j.buffer;
         for (int l = 0; l < NumLanes; l++) begin
           t = 8 * k + l;
-          port.lanes[l].valid = 1'b1;
-          port.lanes[l].bank = bank_of(j, t);
+          if (t >= j.n) continue;
+          port.lanes[l].valid  = 1'b1;
+          port.lanes[l].bank   = bank_of(j, t);
           port.lanes[l].offset = OffsetWidth'(t >> 3);
           port.lanes[l].data.i = WordWidth'(j.a_i[t]);
           port.lanes[l].data.q = WordWidth'(j.a_q[t]);
@@ -575,7 +766,8 @@ module tb_compute;
 
       j.accept_cycle = cycle;
       expect_q.push_back(j);
-      w.groups = j.n / 8;
+      w.groups.delete();
+      foreach (j.groups[p]) w.groups.push_back(j.groups[p]);
       w.passes = j.num_passes;
       w.accept_cycle = cycle;
       read_watch_q.push_back(w);
@@ -627,11 +819,12 @@ module tb_compute;
       got = 0;
       wrong = 0;
       pending.delete();
-      while (got < j.n / 8) begin
+      while (got < j.groups[0]) begin
         port = '0;
-        if (issued < j.n / 8) begin
+        if (issued < j.groups[0]) begin
           port.buffer = result.buffer;
           for (int l = 0; l < NumLanes; l++) begin
+            if (8 * issued + l >= j.n) continue;
             port.lanes[l].valid  = 1'b1;
             port.lanes[l].bank   = bank_of(j, 8 * issued + l);
             port.lanes[l].offset = OffsetWidth'(issued);
@@ -645,6 +838,7 @@ module tb_compute;
           k = pending.pop_front();
           got++;
           for (int l = 0; l < NumLanes; l++) begin
+            if (8 * k + l >= j.n) continue;
             wi = longint'(drain_rdata.data[l].i);
             wq = longint'(drain_rdata.data[l].q);
             if (wi != j.out_i[8*k+l] || wq != j.out_q[8*k+l]) begin
@@ -769,7 +963,7 @@ module tb_compute;
         end
         read_count++;
         last_read = cycle;
-        if (read_count == read_job.groups) begin
+        if (read_count == read_job.groups[read_pass]) begin
           want_last_read = 1;
           read_count = 0;
           read_pass++;
@@ -788,7 +982,7 @@ module tb_compute;
           write_count  = 0;
         end
         write_count++;
-        if (write_count == write_job.groups) begin
+        if (write_count == write_job.groups[write_pass]) begin
           want_last_write = 1;
           pass_end_write = cycle;
           write_count = 0;
@@ -890,6 +1084,28 @@ module tb_compute;
     end
   endtask
 
+  // 12, 24, 36, 60, 120, 360, 1536, 2916 and 3240 points as (P2, P3, P5)
+  localparam int precoding[9][3] = '{
+      '{2, 1, 0},
+      '{3, 1, 0},
+      '{2, 2, 0},
+      '{2, 1, 1},
+      '{3, 1, 1},
+      '{3, 2, 1},
+      '{9, 1, 0},
+      '{2, 6, 0},
+      '{3, 4, 1}
+  };
+
+  typedef int size_key_t[3];
+  size_key_t sizes[$];
+
+  function automatic job_c random_job(int id, ppl_mode_e mode, bit inverse, pattern_e pattern);
+    size_key_t key;
+    key = sizes[$urandom_range(0, sizes.size()-1)];
+    return make_job(id, key[0], key[1], key[2], mode, inverse, pattern);
+  endfunction
+
   initial begin
     job_c jobs[$];
     int   id;
@@ -905,26 +1121,67 @@ module tb_compute;
     join_none
     apply_reset(4);
 
-    // every size back to back, up then down
+    for (int p2 = 2; p2 <= 12; p2++) begin
+      for (int p3 = 0; p3 <= 7; p3++) begin
+        for (int p5 = 0; p5 <= 3; p5++) begin
+          automatic int n = power(2, p2) * power(3, p3) * power(5, p5);
+          if ((p2 >= 7 && p3 == 0 && p5 == 0) || (p3 >= 1 && n <= MaxPrecoding)) begin
+            sizes.push_back('{p2, p3, p5});
+          end
+        end
+      end
+    end
+    check(sizes.size() == 59, $sformatf("%0d legal sizes", sizes.size()));
+
+    // every power of two back to back, up then down
     jobs.delete();
     for (int n_log2 = 7; n_log2 <= 12; n_log2++) begin
-      jobs.push_back(make_job(id++, n_log2, ModeDynamic, 0, PatGauss));
+      jobs.push_back(make_job(id++, n_log2, 0, 0, ModeDynamic, 0, PatGauss));
     end
     for (int n_log2 = 12; n_log2 >= 7; n_log2--) begin
-      jobs.push_back(make_job(id++, n_log2, ModeDynamic, n_log2 % 2, PatRandom));
+      jobs.push_back(make_job(id++, n_log2, 0, 0, ModeDynamic, n_log2 % 2, PatRandom));
     end
     run_phase("sizes", jobs, 0, 1, 0);
+
+    // precoding sizes, forward then inverse
+    jobs.delete();
+    for (int k = 0; k < 2; k++) begin
+      foreach (precoding[i]) begin
+        jobs.push_back(make_job(
+                       id++,
+                       precoding[i][0],
+                       precoding[i][1],
+                       precoding[i][2],
+                       ModeDynamic,
+                       k,
+                       k ? PatRandom : PatGauss
+                       ));
+      end
+    end
+    run_phase("precoding", jobs, 0, 0, 0);
 
     // the model itself, forward and inverse
     for (int n_log2 = 7; n_log2 <= 9; n_log2++) begin
       for (int k = 0; k < 2; k++) begin
         job_c j;
         real  sqnr;
-        j = make_job(id++, n_log2, ModeDynamic, k, PatGauss);
+        j = make_job(id++, n_log2, 0, 0, ModeDynamic, k, PatGauss);
         sqnr = model_sqnr(j);
         $display("model: %.1f dB against a double-precision DFT at N = %0d, inverse %0d", sqnr,
                  j.n, k);
         check(sqnr >= 76.0, "model accuracy");
+      end
+    end
+    for (int i = 0; i < 6; i++) begin
+      for (int k = 0; k < 2; k++) begin
+        job_c j;
+        real  sqnr;
+        j = make_job(id++, precoding[i][0], precoding[i][1], precoding[i][2], ModeDynamic, k,
+                     PatGauss);
+        sqnr = model_sqnr(j);
+        $display("model: %.1f dB against a double-precision DFT at N = %0d, inverse %0d", sqnr,
+                 j.n, k);
+        check(sqnr >= 72.0, "model accuracy");
       end
     end
 
@@ -932,56 +1189,45 @@ module tb_compute;
     jobs.delete();
     for (int pattern = PatDc; pattern <= PatWide; pattern++) begin
       for (int k = 0; k < 2; k++) begin
-        jobs.push_back(make_job(id++, $urandom_range(7, 12), ModeDynamic, k, pattern_e'(pattern)));
+        jobs.push_back(random_job(id++, ModeDynamic, k, pattern_e'(pattern)));
       end
     end
     run_phase("corners", jobs, 0, 0, 0);
 
     // fixed and unscaled modes, which saturate
     jobs.delete();
-    for (int k = 0; k < 8; k++) begin
-      jobs.push_back(make_job(
+    for (int k = 0; k < 10; k++) begin
+      jobs.push_back(random_job(
                      id++,
-                     $urandom_range(
-                         7, 12
-                     ),
                      (k % 2) ? ModeFixed : ModeUnscaled,
                      $urandom_range(
                          0, 1
                      ),
-                     (k < 4) ? PatRandom : PatDc
+                     (k < 6) ? PatRandom : PatDc
                      ));
     end
     run_phase("modes", jobs, 0, 0, 0);
 
     // random jobs with backpressure on both sides
     jobs.delete();
-    for (int k = 0; k < 14; k++) begin
-      jobs.push_back(make_job(
-                     id++,
-                     $urandom_range(
-                         7, 12
-                     ),
-                     ModeDynamic,
-                     $urandom_range(
-                         0, 1
-                     ),
-                     pattern_e'($urandom_range(
-                         PatRandom, PatWide))
-                     ));
+    for (int k = 0; k < 16; k++) begin
+      jobs.push_back(
+          random_job(
+          id++, ModeDynamic, $urandom_range(0, 1), pattern_e'($urandom_range(PatRandom, PatWide))));
     end
     run_phase("backpressure", jobs, 1, 0, 0);
 
     // reset in mid-pass, then traffic from the first cycle after it
     jobs.delete();
     for (int k = 0; k < 6; k++) begin
-      jobs.push_back(make_job(id++, $urandom_range(9, 12), ModeDynamic, 0, PatRandom));
+      jobs.push_back(
+          make_job(
+          id++, (k % 2) ? 10 : 3, (k % 2) ? 0 : 4, (k % 2) ? 0 : 1, ModeDynamic, 0, PatRandom));
     end
     run_phase("reset", jobs, 0, 0, 2500);
     jobs.delete();
     for (int k = 0; k < 6; k++) begin
-      jobs.push_back(make_job(
-                     id++, $urandom_range(7, 12), ModeDynamic, $urandom_range(0, 1), PatGauss));
+      jobs.push_back(random_job(id++, ModeDynamic, $urandom_range(0, 1), PatGauss));
     end
     run_phase("after reset", jobs, 0, 0, 0);
 

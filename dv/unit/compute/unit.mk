@@ -4,17 +4,19 @@ UNIT_TESTS += test-compute
 
 COMPUTE_BUILD := build/compute
 COMPUTE_SEED ?= 11
+COMPUTE_JOBS ?= 4
 
 # Submodules are found by name in rtl/, so only the packages are listed. The C++ is built
 # without optimisation because compiling it takes far longer than the run. The line that
 # Verilator prints at the finish is left out of the log shown.
-COMPUTE_FILES := rtl/ppl_pkg.sv rtl/ppl_twiddle_rom_pkg.sv dv/unit/compute/tb_compute.sv
+COMPUTE_FILES := rtl/ppl_pkg.sv rtl/ppl_twiddle_rom_pkg.sv rtl/ppl_size_rom_pkg.sv \
+	rtl/ppl_plan_pkg.sv dv/unit/compute/tb_compute.sv
 
 .PHONY: test-compute
 
 test-compute:
 	@mkdir -p $(COMPUTE_BUILD)
-	verilator --binary -j $(JOBS) --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	verilator --binary -j $(COMPUTE_JOBS) --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
 		-y rtl --Mdir $(COMPUTE_BUILD) --top-module tb_compute -o tb_compute $(COMPUTE_FILES) \
 		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 		> $(COMPUTE_BUILD)/build.log 2>&1 || (cat $(COMPUTE_BUILD)/build.log; exit 1)
