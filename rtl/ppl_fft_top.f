@@ -9,6 +9,9 @@ rtl/ppl_bfp_out_shift.sv
 rtl/ppl_bfp_range.sv
 rtl/ppl_buffer_pool.sv
 rtl/ppl_buffer_pool_bank.sv
+rtl/ppl_butterfly_radix3.sv
+rtl/ppl_butterfly_radix5.sv
+rtl/ppl_butterfly_scale.sv
 rtl/ppl_butterfly.sv
 rtl/ppl_butterfly_cmul.sv
 rtl/ppl_butterfly_kernel.sv
@@ -23,6 +26,8 @@ rtl/ppl_dma_arbiter.sv
 rtl/ppl_dma_read.sv
 rtl/ppl_dma_split.sv
 rtl/ppl_dma_write.sv
+rtl/ppl_drain_index.sv
+rtl/ppl_drain_window.sv
 rtl/ppl_drain.sv
 rtl/ppl_drain_convert.sv
 rtl/ppl_drain_peak.sv
