@@ -1,6 +1,7 @@
 TOP_BUILD ?= build/top
 TOP_BIN := $(TOP_BUILD)/Vppl_tb_top
 TOP_JOBS ?= 8
+TOP_BUILD_JOBS ?= 0
 TOP_TB_FILES := \
 	dv/tb/ppl_ref_pkg.sv \
 	dv/tb/ppl_tb_if.sv \
@@ -12,13 +13,17 @@ TOP_TB_DEPS := $(TOP_TB_FILES) $(wildcard dv/tb/ppl_tb_*.svh dv/tests/*.svh)
 TOP_RTL_FILES := $(shell cat rtl/ppl_fft_top.f)
 TOP_FILE_CASE := dv/tests/cases/file_jobs.txt
 
-# test:seed, one run each
+# test:seed, one run each, longest first
 TOP_CASES := \
+	precoding_corners:115 \
+	precoding_sizes:116 \
+	precoding_sizes:216 \
 	fft_sizes:101 \
 	fft_sizes:201 \
 	size_switch:102 \
 	size_switch:202 \
 	size_switch:302 \
+	size_switch:402 \
 	corners:103 \
 	conjugate:104 \
 	backpressure:105 \
@@ -54,7 +59,7 @@ build-top: $(TOP_BIN)
 # WIDTH: testbench arithmetic mixes int, longint and descriptor field widths
 $(TOP_BIN): rtl/ppl_fft_top.f $(TOP_RTL_FILES) $(TOP_TB_DEPS)
 	@mkdir -p $(TOP_BUILD)
-	verilator --binary --timing --assert -j 0 --timescale 1ns/1ps -Wno-WIDTH \
+	verilator --binary --timing --assert -j $(TOP_BUILD_JOBS) --timescale 1ns/1ps -Wno-WIDTH \
 		--x-assign unique --x-initial unique \
 		-Idv/tb -Idv/tests -f rtl/ppl_fft_top.f $(TOP_TB_FILES) \
 		--top-module ppl_tb_top --Mdir $(TOP_BUILD) -o Vppl_tb_top

@@ -116,6 +116,22 @@ virtual class ppl_tb_test;
     if (condition) ppl_tb_log::error(message);
   endfunction
 
+  // Checked on top of the scoreboard, which would accept a job that the engine and the
+  // reference model both reject.
+  function void expect_success(ppl_tb_job jobs[$]);
+    foreach (jobs[k]) begin
+      ppl_cpl_t record = jobs[k].record_bits;
+      if (!jobs[k].completed) ppl_tb_log::error($sformatf("%s: no record", jobs[k].describe()));
+      else if (record.error != ErrNone || jobs[k].expected.size() != jobs[k].span_size())
+        ppl_tb_log::error($sformatf(
+                          "%s: ended with code %0d and %0d predicted samples",
+                          jobs[k].describe(),
+                          int'(record.error),
+                          jobs[k].expected.size()
+                          ));
+    end
+  endfunction
+
   task run();
     longint unsigned started;
     env.start();

@@ -18,21 +18,34 @@ class ppl_tb_gen;
   ppl_tb_mem mem;
   ppl_tb_alloc alloc;
   real sigma = 5792.6;
+  real sigma_low = 90.5;
   bit ignored_bits = 1;
+  int unsigned precoding_pct = 50;
+  ppl_tb_size_q ofdm_sizes;
+  ppl_tb_size_q precoding_sizes;
 
   function new(ppl_tb_rand rng, ppl_tb_mem mem, ppl_tb_alloc alloc);
-    this.rng   = rng;
-    this.mem   = mem;
+    this.rng = rng;
+    this.mem = mem;
     this.alloc = alloc;
+    ofdm_sizes = ppl_tb_sizes::list(0);
+    precoding_sizes = ppl_tb_sizes::list(1);
   endfunction
 
   function ppl_tb_job legal(int unsigned p2, bit inverse, string stimulus = "gauss",
                             longint unsigned room = 0);
+    return legal_size(ppl_tb_sizes::make(p2), inverse, stimulus, room);
+  endfunction
+
+  function ppl_tb_job legal_size(ppl_tb_size_t size, bit inverse, string stimulus = "gauss",
+                                 longint unsigned room = 0);
     ppl_tb_job   job = new();
-    int unsigned size = 1 << p2;
-    if (room == 0) room = 8 * size;
+    int unsigned points = int'(ppl_tb_sizes::points(size));
+    if (room == 0) room = 8 * points;
     job.desc = '0;
-    job.desc.p2 = 4'(p2);
+    job.desc.p2 = size.p2;
+    job.desc.p3 = size.p3;
+    job.desc.p5 = size.p5;
     job.desc.inverse = inverse;
     job.desc.mode = ModeDynamic;
     job.desc.tag = 16'(rng.next());
@@ -50,16 +63,44 @@ class ppl_tb_gen;
       job.desc.reserved = 32'(rng.next());
     end
     fill(job, stimulus);
-    mem.fill(job.desc.dst_addr, size, 32'hDEAD_BEEF);
+    mem.fill(job.desc.dst_addr, points, 32'hDEAD_BEEF);
     return job;
   endfunction
 
+  // a legal size of either class, no larger than the limit
+  function ppl_tb_size_t random_size(longint unsigned limit = MaxN);
+    bit precoding = rng.chance(precoding_pct);
+    ppl_tb_size_q sizes = precoding ? precoding_sizes : ofdm_sizes;
+    int unsigned count = 0;
+    while (count < sizes.size() && ppl_tb_sizes::points(sizes[count]) <= limit) count++;
+    if (count == 0) $fatal(1, "no legal size up to %0d points", limit);
+    return sizes[rng.range(0, count-1)];
+  endfunction
+
+  function ppl_tb_size_t random_precoding_size();
+    return precoding_sizes[rng.range(0, precoding_sizes.size()-1)];
+  endfunction
+
+  // Fisher-Yates on the generator's own stream, so the order follows +SEED
+  function void shuffle(ref ppl_tb_job jobs[$]);
+    for (int unsigned k = jobs.size(); k > 1; k--) begin
+      int unsigned pick = rng.range(0, k - 1);
+      ppl_tb_job   held = jobs[k-1];
+      jobs[k-1]  = jobs[pick];
+      jobs[pick] = held;
+    end
+  endfunction
+
   function ppl_tb_job random_legal(string stimulus = "gauss");
-    return legal(rng.range(7, 12), rng.chance(50), stimulus);
+    ppl_tb_size_t size = random_size();
+    bit inverse = rng.chance(50);
+    return legal_size(size, inverse, stimulus);
   endfunction
 
   function ppl_tb_job small_legal(string stimulus = "gauss");
-    return legal(rng.range(7, 9), rng.chance(50), stimulus);
+    ppl_tb_size_t size = random_size(512);
+    bit inverse = rng.chance(50);
+    return legal_size(size, inverse, stimulus);
   endfunction
 
   function ppl_sample_t stimulus_sample(string stimulus, int unsigned n, int unsigned size);
@@ -68,6 +109,10 @@ class ppl_tb_gen;
       "gauss": begin
         sample.i = 16'(rng.gauss(sigma));
         sample.q = 16'(rng.gauss(sigma));
+      end
+      "gauss_low": begin
+        sample.i = 16'(rng.gauss(sigma_low));
+        sample.q = 16'(rng.gauss(sigma_low));
       end
       "uniform": sample = 32'(rng.next());
       "dc": begin
@@ -100,6 +145,20 @@ class ppl_tb_gen;
     job.stimulus = stimulus;
     for (int unsigned n = 0; n < size; n++)
     mem.write_word(job.src_sample_addr(n), stimulus_sample(stimulus, n, size));
+  endfunction
+
+  function void resize(ppl_tb_job job, ppl_tb_size_t size);
+    job.desc.p2 = size.p2;
+    job.desc.p3 = size.p3;
+    job.desc.p5 = size.p5;
+  endfunction
+
+  function void fixed_schedule(ppl_tb_job job);
+    job.desc.mode = ModeFixed;
+    job.desc.schedule_reserved = 0;
+    job.desc.schedule = '0;
+    for (int p = 0; p < job.num_passes(); p++) job.desc.schedule[3*p+:3] = 3'(rng.range(0, 7));
+    job.desc.schedule[27:24] = 4'(rng.range(0, 15));
   endfunction
 
   // a descriptor that fails a check, or needs a feature not yet built
@@ -139,23 +198,50 @@ class ppl_tb_gen;
       "high_dst": job.desc.dst_addr = (longint'(1) << AddrWidth) - 4 * job.full_size() + 16;
       "wild_src": job.desc.src_addr[40+rng.range(0, 23)] = 1;
       "wild_dst": job.desc.dst_addr[40+rng.range(0, 23)] = 1;
-      "precoding": begin
-        job.desc.p2 = 4'(rng.range(2, 4));
-        job.desc.p3 = 1;
-        job.desc.p5 = 2'(rng.range(0, 2));
+      "size_p2_one": resize(job, ppl_tb_sizes::make(1, rng.range(1, 5), rng.range(0, 2)));
+      "size_3456": resize(job, ppl_tb_sizes::make(7, 3));
+      "size_3600": resize(job, ppl_tb_sizes::make(4, 2, 2));
+      "size_p2_13": resize(job, ppl_tb_sizes::make(13));
+      "size_p2_12_p3": resize(job, ppl_tb_sizes::make(12, 1));
+      "precoding_fixed": begin
+        resize(job, random_precoding_size());
+        fixed_schedule(job);
       end
-      "precoding_largest": begin
-        job.desc.p2 = 3;
-        job.desc.p3 = 4;
-        job.desc.p5 = 1;
+      "precoding_unscaled": begin
+        resize(job, random_precoding_size());
+        job.desc.mode = ModeUnscaled;
       end
-      "fixed": begin
+      "precoding_stride_two": begin
+        resize(job, random_precoding_size());
+        job.desc.src_stride = 2;
+      end
+      "precoding_fence": begin
+        resize(job, random_precoding_size());
+        job.desc.fence = 1;
+      end
+      "precoding_schedule_field": begin
+        resize(job, random_precoding_size());
         job.desc.mode = ModeFixed;
         job.desc.schedule_reserved = 0;
         job.desc.schedule = '0;
-        for (int p = 0; p < job.num_passes(); p++) job.desc.schedule[3*p+:3] = 3'(rng.range(0, 7));
-        job.desc.schedule[27:24] = 4'(rng.range(0, 15));
+        passes = job.num_passes();
+        job.desc.schedule[3*rng.range(passes, 7)+:3] = 3'(rng.range(1, 7));
       end
+      // 2,916 points take seven passes, so field 6 is still a pass of the job
+      "precoding_schedule_last": begin
+        resize(job, ppl_tb_sizes::make(2, 6));
+        fixed_schedule(job);
+        job.desc.schedule[18+:3] = 3'(rng.range(1, 7));
+      end
+      "precoding_high_src": begin
+        resize(job, random_precoding_size());
+        job.desc.src_addr = (longint'(1) << AddrWidth) - 4 * job.full_size() + 16;
+      end
+      "precoding_high_dst": begin
+        resize(job, random_precoding_size());
+        job.desc.dst_addr = (longint'(1) << AddrWidth) - 4 * job.full_size() + 16;
+      end
+      "fixed": fixed_schedule(job);
       "unscaled": job.desc.mode = ModeUnscaled;
       "stride_two": job.desc.src_stride = 2;
       "dst_stride_two": job.desc.dst_stride = 2;
@@ -194,12 +280,13 @@ class ppl_tb_gen;
   endfunction
 
   // a legal job whose input or output ends on the last byte below 2^40
-  function ppl_tb_job legal_at_top(bit output_side);
-    ppl_tb_job job = legal(7, rng.chance(50), "gauss");
+  function ppl_tb_job legal_at_top(bit output_side, ppl_tb_size_t size = ppl_tb_sizes::make(7));
+    ppl_tb_job job = legal_size(size, rng.chance(50), "gauss");
     longint unsigned top = (longint'(1) << AddrWidth) - 4 * job.full_size();
     if (output_side) begin
       job.desc.dst_addr = top;
       mem.fill(top, job.full_size(), 32'hDEAD_BEEF);
+      mem.forget_offers(top, job.full_size());
     end else begin
       job.desc.src_addr = top;
       fill(job, "gauss");

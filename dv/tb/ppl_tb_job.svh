@@ -1,3 +1,69 @@
+typedef struct packed {
+  logic [3:0] p2;
+  logic [2:0] p3;
+  logic [1:0] p5;
+} ppl_tb_size_t;
+
+typedef ppl_tb_size_t ppl_tb_size_q[$];
+
+// the two legal size classes
+class ppl_tb_sizes;
+  static function longint unsigned points(ppl_tb_size_t size);
+    longint unsigned n = longint'(1) << size.p2;
+    for (int k = 0; k < int'(size.p3); k++) n *= 3;
+    for (int k = 0; k < int'(size.p5); k++) n *= 5;
+    return n;
+  endfunction
+
+  static function bit ofdm(ppl_tb_size_t size);
+    return size.p2 >= 7 && size.p2 <= 12 && size.p3 == 0 && size.p5 == 0;
+  endfunction
+
+  static function bit precoding(ppl_tb_size_t size);
+    return size.p2 >= 2 && size.p3 >= 1 && points(size) <= 3240;
+  endfunction
+
+  static function bit legal(ppl_tb_size_t size);
+    return ofdm(size) || precoding(size);
+  endfunction
+
+  static function ppl_tb_size_t make(int unsigned p2, int unsigned p3 = 0, int unsigned p5 = 0);
+    ppl_tb_size_t size;
+    size.p2 = 4'(p2);
+    size.p3 = 3'(p3);
+    size.p5 = 2'(p5);
+    return size;
+  endfunction
+
+  // legal sizes of one class up to a limit, smallest first
+  static function ppl_tb_size_q list(bit precoding_class, longint unsigned limit = MaxN);
+    ppl_tb_size_q sizes;
+    for (int unsigned n = 2; n <= limit; n++) begin
+      int unsigned  rest = n;
+      ppl_tb_size_t size = '0;
+      while (rest % 2 == 0) begin
+        rest /= 2;
+        size.p2++;
+      end
+      while (rest % 3 == 0) begin
+        rest /= 3;
+        size.p3++;
+      end
+      while (rest % 5 == 0) begin
+        rest /= 5;
+        size.p5++;
+      end
+      if (rest != 1) continue;
+      if (precoding_class ? precoding(size) : ofdm(size)) sizes.push_back(size);
+    end
+    return sizes;
+  endfunction
+
+  static function string name(ppl_tb_size_t size);
+    return $sformatf("%0d (2^%0d 3^%0d 5^%0d)", points(size), size.p2, size.p3, size.p5);
+  endfunction
+endclass
+
 class ppl_tb_job;
   ppl_desc_t desc;
   int unsigned number;
@@ -40,11 +106,16 @@ class ppl_tb_job;
     return desc.inverse;
   endfunction
 
+  function ppl_tb_size_t exponents();
+    return ppl_tb_sizes::make(desc.p2, desc.p3, desc.p5);
+  endfunction
+
+  function bit precoding();
+    return ppl_tb_sizes::precoding(exponents());
+  endfunction
+
   function longint unsigned full_size();
-    longint unsigned n = longint'(1) << desc.p2;
-    for (int k = 0; k < int'(desc.p3); k++) n *= 3;
-    for (int k = 0; k < int'(desc.p5); k++) n *= 5;
-    return n;
+    return ppl_tb_sizes::points(exponents());
   endfunction
 
   // sample count used for spans, capped at the largest legal size
@@ -93,10 +164,8 @@ class ppl_tb_job;
   // descriptor checks in the order the engine applies them
   function ppl_err_e checks();
     longint unsigned n = full_size();
-    bit ofdm = desc.p2 >= 7 && desc.p2 <= 12 && desc.p3 == 0 && desc.p5 == 0;
-    bit precoding = desc.p2 >= 2 && desc.p3 >= 1 && n <= 3240;
 
-    if (!(ofdm || precoding)) return ErrSize;
+    if (!ppl_tb_sizes::legal(exponents())) return ErrSize;
     if (desc.mode == ModeReserved) return ErrMode;
     if (desc.mode == ModeFixed) begin
       if (desc.schedule_reserved != 0) return ErrSchedule;
@@ -106,7 +175,7 @@ class ppl_tb_job;
     if (desc.src_addr[3:0] != 0 || desc.dst_addr[3:0] != 0) return ErrAddress;
     if (last_byte_out_of_range(desc.src_addr, n, desc.src_stride)) return ErrAddress;
     if (last_byte_out_of_range(desc.dst_addr, n, desc.dst_stride)) return ErrAddress;
-    if (desc.p3 != 0 || desc.mode != ModeDynamic) return ErrNotSupported;
+    if (desc.mode != ModeDynamic) return ErrNotSupported;
     if (desc.src_stride != 1 || desc.dst_stride != 1 || desc.fence) return ErrNotSupported;
     return ErrNone;
   endfunction

@@ -111,6 +111,16 @@ class ppl_tb_mem;
     for (int unsigned k = 0; k < count; k++) write_word(addr + 4 * k, data);
   endfunction
 
+  // a new job reusing an output span starts with no writes on record
+  function void forget_offers(longint unsigned addr, int unsigned count);
+    for (int unsigned k = 0; k < count; k++) begin
+      longint unsigned key = (addr >> 2) + k;
+      offered_data.delete(key);
+      offered_mask.delete(key);
+      offered_count.delete(key);
+    end
+  endfunction
+
   function int unsigned offered(longint unsigned addr);
     longint unsigned key = addr >> 2;
     return offered_count.exists(key) ? offered_count[key] : 0;

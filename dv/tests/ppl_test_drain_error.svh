@@ -9,7 +9,7 @@ class ppl_test_drain_error extends ppl_tb_test;
     env.sw.enable();
 
     for (int unsigned round = 0; round < 20; round++) begin
-      ppl_tb_job victim = env.gen.legal(env.rng.range(7, 12), round[0], "gauss");
+      ppl_tb_job victim = env.gen.legal_size(env.gen.random_size(), round[0], "gauss");
       longint unsigned beat = victim.dst_low() + 16 * env.rng.range(0, victim.beats() - 1);
       ppl_tb_fault fault = new(1, beat, (round % 4 == 3) ? victim.dst_high() : beat + 16);
 

@@ -19,22 +19,33 @@ class ppl_test_rejected extends ppl_tb_test;
         "size_p5",
         "size_p2_low",
         "size_too_big",
+        "size_p2_one",
+        "size_3456",
+        "size_3600",
+        "size_p2_13",
+        "size_p2_12_p3",
         "mode",
         "schedule_reserved",
         "schedule_field",
+        "precoding_schedule_field",
         "stride_src",
         "stride_dst",
         "misaligned_src",
         "misaligned_dst",
         "wild_src",
         "wild_dst",
-        "precoding",
-        "precoding_largest",
+        "precoding_high_src",
+        "precoding_high_dst",
         "fixed",
         "unscaled",
         "stride_two",
         "dst_stride_two",
         "fence",
+        "precoding_fixed",
+        "precoding_schedule_last",
+        "precoding_unscaled",
+        "precoding_stride_two",
+        "precoding_fence",
         "size_and_mode",
         "mode_and_stride",
         "schedule_and_stride",
@@ -48,15 +59,26 @@ class ppl_test_rejected extends ppl_tb_test;
         ErrSize,
         ErrSize,
         ErrSize,
+        ErrSize,
+        ErrSize,
+        ErrSize,
+        ErrSize,
+        ErrSize,
         ErrMode,
         ErrSchedule,
         ErrSchedule,
+        ErrSchedule,
         ErrStride,
         ErrStride,
         ErrAddress,
         ErrAddress,
         ErrAddress,
         ErrAddress,
+        ErrAddress,
+        ErrAddress,
+        ErrNotSupported,
+        ErrNotSupported,
+        ErrNotSupported,
         ErrNotSupported,
         ErrNotSupported,
         ErrNotSupported,
@@ -100,5 +122,14 @@ class ppl_test_rejected extends ppl_tb_test;
     top_jobs.push_back(make("high_dst", ErrAddress));
     env.sw.run_jobs(top_jobs[0:0]);
     env.sw.run_jobs(top_jobs[1:1]);
+
+    // precoding spans ending on the last byte
+    for (int output_side = 0; output_side < 2; output_side++) begin
+      top_jobs.delete();
+      top_jobs.push_back(env.gen.legal_at_top(output_side[0], env.gen.random_precoding_size()));
+      top_jobs.push_back(env.gen.small_legal());
+      env.sw.run_jobs(top_jobs);
+      expect_success(top_jobs);
+    end
   endtask
 endclass

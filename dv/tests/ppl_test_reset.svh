@@ -23,14 +23,23 @@ class ppl_test_reset extends ppl_tb_test;
     ppl_tb_job jobs[$];
     ppl_tb_lite_txn first = new();
     int unsigned writes_before = env.mem.writes_issued;
-    int unsigned sizes[$] = '{12, 11, 10, 12, 9, 12, 8, 11};
+    ppl_tb_size_t sizes[$] = '{
+        ppl_tb_sizes::make(12),
+        ppl_tb_sizes::make(3, 4, 1),
+        ppl_tb_sizes::make(10),
+        ppl_tb_sizes::make(12),
+        ppl_tb_sizes::make(2, 6),
+        ppl_tb_sizes::make(12),
+        ppl_tb_sizes::make(9, 1),
+        ppl_tb_sizes::make(11)
+    };
     int unsigned random_moment = env.rng.range(0, 20000);
     string moment;
     bit reached = 0;
 
     env.setup_rings(4, (round % 4 == 2) ? 1 : 4);
     env.sw.enable(1, 1);
-    foreach (sizes[k]) env.sw.post(env.gen.legal(sizes[k], env.rng.chance(50)));
+    foreach (sizes[k]) env.sw.post(env.gen.legal_size(sizes[k], env.rng.chance(50)));
     env.sw.kick();
 
     for (int unsigned wait_cycles = 0; wait_cycles < 200000 && !reached; wait_cycles++) begin

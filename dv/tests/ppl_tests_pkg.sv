@@ -16,6 +16,8 @@ package ppl_tests_pkg;
   `include "ppl_test_regs.svh"
   `include "ppl_test_perf.svh"
   `include "ppl_test_file.svh"
+  `include "ppl_test_precoding_sizes.svh"
+  `include "ppl_test_precoding_corners.svh"
 
   function automatic ppl_tb_test create(string name, ppl_tb_env env);
     ppl_test_fft_sizes fft_sizes;
@@ -32,6 +34,8 @@ package ppl_tests_pkg;
     ppl_test_regs regs;
     ppl_test_perf perf;
     ppl_test_file file;
+    ppl_test_precoding_sizes precoding_sizes;
+    ppl_test_precoding_corners precoding_corners;
     case (name)
       "fft_sizes": begin
         fft_sizes = new(env);
@@ -88,6 +92,14 @@ package ppl_tests_pkg;
       "file": begin
         file = new(env);
         return file;
+      end
+      "precoding_sizes": begin
+        precoding_sizes = new(env);
+        return precoding_sizes;
+      end
+      "precoding_corners": begin
+        precoding_corners = new(env);
+        return precoding_corners;
       end
       default: return null;
     endcase
