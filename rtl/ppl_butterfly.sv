@@ -10,6 +10,7 @@ module ppl_butterfly
     /* verilator lint_on SYNCASYNCNET */
 
     input logic                               valid_i,
+    input logic         [       NumLanes-1:0] lane_valid_i,
     input ppl_radix_e                         radix_i,
     input logic signed  [     ShiftWidth-1:0] shift_i,
     input logic         [                1:0] store_shift_i,
@@ -32,9 +33,33 @@ module ppl_butterfly
   localparam int unsigned MultiplyStage = 1;
   localparam int unsigned KernelStage = 3;
   localparam int unsigned StoreStage = 8;
+  localparam int unsigned Radix3Lanes = 6;
+  localparam int unsigned Radix5Lanes = 5;
 
   if (ButterflyLatency != StageCount) begin : gen_latency_check
     $error("ButterflyLatency must equal the butterfly pipeline depth");
+  end
+
+  function automatic logic [AddendWidth-1:0] store_half(logic [1:0] store_shift);
+    return store_shift == '0 ? '0 : AddendWidth'(1) << (store_shift - 2'd1);
+  endfunction
+
+  // lanes that carry a leg, and the twiddle port of each lane
+  logic [NumLanes-1:0] used_lanes;
+  logic [$clog2(NumTwiddlePorts)-1:0] lane_port[1:NumLanes-1];
+
+  always_comb begin
+    unique case (radix_i)
+      Radix3:  used_lanes = NumLanes'((1 << Radix3Lanes) - 1);
+      Radix5:  used_lanes = NumLanes'((1 << Radix5Lanes) - 1);
+      default: used_lanes = '1;
+    endcase
+    for (int unsigned lane = 1; lane < NumLanes; lane++) begin
+      lane_port[lane] = $clog2(NumTwiddlePorts)'(lane - 1);
+      if (radix_i == Radix3 && lane > Radix3Lanes / 2) begin
+        lane_port[lane] = $clog2(NumTwiddlePorts)'(lane - 1 - Radix3Lanes / 2);
+      end
+    end
   end
 
   // control pipeline
@@ -42,7 +67,8 @@ module ppl_butterfly
   side_t side_q[1:StageCount];
   ppl_radix_e radix_q[1:KernelStage];
   logic [1:0] store_shift_q[1:StoreStage];
-  ppl_twiddle_t [NumTwiddlePorts-1:0] twiddle_q;
+  logic [NumLanes-1:0] count_lanes_q[1:StageCount-1];
+  ppl_twiddle_t twiddle_q[1:NumLanes-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -69,7 +95,13 @@ module ppl_butterfly
     for (int unsigned stage = 2; stage <= StoreStage; stage++) begin
       store_shift_q[stage] <= store_shift_q[stage-1];
     end
-    twiddle_q <= twiddle_i;
+    count_lanes_q[1] <= lane_valid_i & used_lanes;
+    for (int unsigned stage = 2; stage < StageCount; stage++) begin
+      count_lanes_q[stage] <= count_lanes_q[stage-1];
+    end
+    for (int unsigned lane = 1; lane < NumLanes; lane++) begin
+      twiddle_q[lane] <= twiddle_i[lane_port[lane]];
+    end
   end
 
   // operands
@@ -100,13 +132,28 @@ module ppl_butterfly
   end
 
   // the store rounding half enters once per butterfly, on its leg 0
-  logic [AddendWidth-1:0] store_half;
+  // The Winograd kernels double or quadruple t_0, so leg 0 carries the half shifted down
+  // and the kernel appends the bits shifted out.
+  logic [AddendWidth-1:0] leg_half;
+  logic [1:0] kernel_half;
+  logic [1:0] half_low;
 
   always_comb begin
-    store_half = '0;
-    if (store_shift_q[MultiplyStage] != '0) begin
-      store_half = AddendWidth'(1) << (store_shift_q[MultiplyStage] - 2'd1);
-    end
+    leg_half = store_half(store_shift_q[MultiplyStage]);
+    unique case (radix_q[MultiplyStage])
+      Radix3:  leg_half = leg_half >> 1;
+      Radix5:  leg_half = leg_half >> 2;
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    kernel_half = 2'(store_half(store_shift_q[KernelStage]));
+    unique case (radix_q[KernelStage])
+      Radix3:  half_low = {1'b0, kernel_half[0]};
+      Radix5:  half_low = kernel_half[1:0];
+      default: half_low = '0;
+    endcase
   end
 
   // twiddle products, or the operand itself where the leg has no twiddle
@@ -122,19 +169,35 @@ module ppl_butterfly
     logic leg_zero;
 
     if (lane == 0) begin : gen_leg_zero
-      assign twiddle = '0;
-      assign bypass  = 1'b1;
+      assign twiddle  = '0;
+      assign bypass   = 1'b1;
+      assign leg_zero = 1'b1;
     end else begin : gen_leg
-      assign twiddle = twiddle_q[lane-1];
-      assign bypass  = radix_q[MultiplyStage] != Radix8;
-    end
-
-    always_comb begin
-      unique case (radix_q[MultiplyStage])
-        Radix8:  leg_zero = lane == 0;
-        Radix4:  leg_zero = (lane & 3) == 0;
-        default: leg_zero = (lane & 1) == 0;
-      endcase
+      assign twiddle = twiddle_q[lane];
+      always_comb begin
+        unique case (radix_q[MultiplyStage])
+          Radix8: begin
+            bypass   = 1'b0;
+            leg_zero = 1'b0;
+          end
+          Radix3: begin
+            bypass   = lane == Radix3Lanes / 2 || lane >= Radix3Lanes;
+            leg_zero = lane == Radix3Lanes / 2;
+          end
+          Radix5: begin
+            bypass   = lane >= Radix5Lanes;
+            leg_zero = 1'b0;
+          end
+          Radix4: begin
+            bypass   = 1'b1;
+            leg_zero = (lane & 3) == 0;
+          end
+          default: begin
+            bypass   = 1'b1;
+            leg_zero = (lane & 1) == 0;
+          end
+        endcase
+      end
     end
 
     ppl_butterfly_cmul #(
@@ -148,7 +211,7 @@ module ppl_butterfly
         .round_im_i   (round_im[lane]),
         .twiddle_i    (twiddle),
         .bypass_i     (bypass),
-        .addend_i     (leg_zero ? store_half : '0),
+        .addend_i     (leg_zero ? leg_half : '0),
         .term_re_o    (term_re[lane]),
         .term_im_o    (term_im[lane]),
         .fraction_re_o(fraction_re[lane]),
@@ -157,11 +220,22 @@ module ppl_butterfly
     );
   end
 
-  // operand saturation count
+  // operand saturation count, valid lanes only
+  function automatic logic [LaneEvents-1:0] count_events(logic [NumLanes-1:0] lanes);
+    logic [LaneEvents-1:0] events;
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      events[2*lane]   = lanes[lane];
+      events[2*lane+1] = lanes[lane];
+    end
+    return events;
+  endfunction
+
   logic [EventCountWidth-1:0] operand_count_q[MultiplyStage+1:StageCount-1];
 
   always_ff @(posedge clk_i) begin
-    operand_count_q[MultiplyStage+1] <= EventCountWidth'($countones(operand_sat));
+    operand_count_q[MultiplyStage+1] <= EventCountWidth'($countones(
+        operand_sat & count_events(count_lanes_q[MultiplyStage])
+    ));
     for (int unsigned stage = MultiplyStage + 2; stage < StageCount; stage++) begin
       operand_count_q[stage] <= operand_count_q[stage-1];
     end
@@ -182,6 +256,7 @@ module ppl_butterfly
       .fraction_re_i(fraction_re),
       .fraction_im_i(fraction_im),
       .exact_i      (exact),
+      .half_low_i   (half_low),
       .sum_re_o     (sum_re),
       .sum_im_o     (sum_im)
   );
@@ -215,7 +290,9 @@ module ppl_butterfly
   // saturation total
   logic [EventCountWidth-1:0] store_count;
 
-  assign store_count = EventCountWidth'($countones(store_sat));
+  assign store_count = EventCountWidth'($countones(
+      store_sat & count_events(count_lanes_q[StageCount-1])
+  ));
 
   always_ff @(posedge clk_i) begin
     data_o <= word;
@@ -232,16 +309,24 @@ module ppl_butterfly
 
   a_radix_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i |-> radix_i == Radix2 || radix_i == Radix4 || radix_i == Radix8);
+      valid_i |-> radix_i inside {Radix2, Radix4, Radix8, Radix3, Radix5});
   a_shift_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i |-> shift_i >= MinShift && shift_i <= MaxShift);
   a_store_shift_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> store_shift_i <= 2'd2);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && radix_i inside {Radix2, Radix4, Radix8} |-> store_shift_i <= 2'd2);
+  a_winograd_store_shift :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && radix_i inside {Radix3, Radix5} |-> store_shift_i != 2'd0);
   for (genvar port = 0; port < NumTwiddlePorts; port++) begin : gen_twiddle_check
+    localparam bit Radix3Port = port < Radix3Lanes / 2 - 1;
+    localparam bit Radix5Port = port < Radix5Lanes - 1;
+
     a_twiddle_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        valid_i && radix_i == Radix8 |->
+        valid_i && (radix_i == Radix8 || (radix_i == Radix3 && Radix3Port) ||
+        (radix_i == Radix5 && Radix5Port)) |->
         twiddle_i[port].re <= Unity && twiddle_i[port].re >= -Unity &&
         twiddle_i[port].im <= Unity && twiddle_i[port].im >= -Unity);
   end

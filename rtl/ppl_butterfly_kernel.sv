@@ -12,6 +12,8 @@ module ppl_butterfly_kernel
     input logic        [TwiddleFracBits-1:0] fraction_re_i[NumLanes],
     input logic        [TwiddleFracBits-1:0] fraction_im_i[NumLanes],
     input logic        [       NumLanes-1:0] exact_i,
+    // low bits of the store rounding half for the Winograd kernels
+    input logic        [                1:0] half_low_i,
 
     // kernel outputs one stage after the last register, for the store step
     output logic signed [SumWidth-1:0] sum_re_o[NumLanes],
@@ -23,6 +25,8 @@ module ppl_butterfly_kernel
   localparam int unsigned LevelWidth = RotateWidth + 1;
   localparam int unsigned HalfLanes = NumLanes / 2;
   localparam int unsigned RotateDelay = 3;
+  localparam int unsigned Radix3Legs = 3;
+  localparam int unsigned Radix5Legs = 5;
 
   typedef struct packed {
     logic signed [TermWidth-1:0] im;
@@ -255,6 +259,55 @@ module ppl_butterfly_kernel
     radix_c_q <= radix_b;
   end
 
+  // two radix-3 butterflies on lanes 0 to 2 and 3 to 5
+  logic signed [SumWidth-1:0] radix3_re[2][Radix3Legs];
+  logic signed [SumWidth-1:0] radix3_im[2][Radix3Legs];
+
+  for (genvar butterfly = 0; butterfly < 2; butterfly++) begin : gen_radix3
+    logic signed [TermWidth-1:0] leg_re[Radix3Legs];
+    logic signed [TermWidth-1:0] leg_im[Radix3Legs];
+
+    for (genvar leg = 0; leg < Radix3Legs; leg++) begin : gen_leg
+      assign leg_re[leg] = term[Radix3Legs*butterfly+leg].re;
+      assign leg_im[leg] = term[Radix3Legs*butterfly+leg].im;
+    end
+
+    ppl_butterfly_radix3 #(
+        .TermWidth(TermWidth),
+        .SumWidth (SumWidth)
+    ) u_radix3 (
+        .clk_i    (clk_i),
+        .term_re_i(leg_re),
+        .term_im_i(leg_im),
+        .half_i   (half_low_i[0]),
+        .sum_re_o (radix3_re[butterfly]),
+        .sum_im_o (radix3_im[butterfly])
+    );
+  end
+
+  // radix-5 butterfly on lanes 0 to 4
+  logic signed [TermWidth-1:0] radix5_leg_re[Radix5Legs];
+  logic signed [TermWidth-1:0] radix5_leg_im[Radix5Legs];
+  logic signed [SumWidth-1:0] radix5_re[Radix5Legs];
+  logic signed [SumWidth-1:0] radix5_im[Radix5Legs];
+
+  for (genvar leg = 0; leg < Radix5Legs; leg++) begin : gen_radix5_leg
+    assign radix5_leg_re[leg] = term[leg].re;
+    assign radix5_leg_im[leg] = term[leg].im;
+  end
+
+  ppl_butterfly_radix5 #(
+      .TermWidth(TermWidth),
+      .SumWidth (SumWidth)
+  ) u_radix5 (
+      .clk_i    (clk_i),
+      .term_re_i(radix5_leg_re),
+      .term_im_i(radix5_leg_im),
+      .half_i   (half_low_i),
+      .sum_re_o (radix5_re),
+      .sum_im_o (radix5_im)
+  );
+
   // third level, y0 = a + c, y1 = b - i d, y2 = a - c, y3 = b + i d on each side
   sum_t side_sum[2][HalfLanes];
   sum_t lane_sum[NumLanes];
@@ -278,6 +331,20 @@ module ppl_butterfly_kernel
       unique case (radix_c_q)
         Radix8: lane_sum[lane] = side_sum[lane%2][lane/2];
         Radix4: lane_sum[lane] = side_sum[lane/HalfLanes][lane%HalfLanes];
+        Radix3: begin
+          lane_sum[lane] = '0;
+          if (lane < 2 * Radix3Legs) begin
+            lane_sum[lane].re = radix3_re[lane/Radix3Legs][lane%Radix3Legs];
+            lane_sum[lane].im = radix3_im[lane/Radix3Legs][lane%Radix3Legs];
+          end
+        end
+        Radix5: begin
+          lane_sum[lane] = '0;
+          if (lane < Radix5Legs) begin
+            lane_sum[lane].re = radix5_re[lane];
+            lane_sum[lane].im = radix5_im[lane];
+          end
+        end
         default: begin
           lane_sum[lane].re = SumWidth'(level_q[lane%2][lane/2].re);
           lane_sum[lane].im = SumWidth'(level_q[lane%2][lane/2].im);

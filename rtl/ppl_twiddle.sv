@@ -7,6 +7,7 @@ module ppl_twiddle
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                                      rst_ni,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  ppl_table_e                                                table_i,
     input  logic         [NumTwiddlePorts-1:0][TwiddleIndexWidth-1:0] index_i,
     output ppl_twiddle_t [NumTwiddlePorts-1:0]                        twiddle_o
 );
@@ -14,41 +15,96 @@ module ppl_twiddle
   localparam int unsigned OctantOffsetWidth = TwiddleIndexWidth - 3;
   localparam int unsigned AddressWidth = OctantOffsetWidth + 1;
   localparam logic [AddressWidth-1:0] OctantSpan = AddressWidth'(1 << OctantOffsetWidth);
+  localparam int unsigned Table3Ports = 2;
+  localparam int unsigned Table5Ports = 4;
+  localparam int unsigned Table3AddressWidth = $clog2(Twiddle3Depth);
+  localparam int unsigned Table5AddressWidth = $clog2(Twiddle5Depth);
+  localparam logic [TwiddleIndexWidth-1:0] Table3Period = TwiddleIndexWidth'(Table3Points);
+  localparam logic [TwiddleIndexWidth-1:0] Table5Period = TwiddleIndexWidth'(Table5Points);
+  localparam logic [TwiddleIndexWidth-1:0] Table3Last = TwiddleIndexWidth'(Twiddle3Depth - 1);
+  localparam logic [TwiddleIndexWidth-1:0] Table5Last = TwiddleIndexWidth'(Twiddle5Depth - 1);
 
   for (genvar port = 0; port < NumTwiddlePorts; port++) begin : gen_port
+    localparam bit ServesTable3 = port < Table3Ports;
+    localparam bit ServesTable5 = port < Table5Ports;
+
+    logic [TwiddleIndexWidth-1:0] index;
     logic [1:0] quadrant;
     logic upper;
     logic [OctantOffsetWidth-1:0] offset;
+    logic fold3;
+    logic fold5;
+    logic [TwiddleIndexWidth-1:0] mirror3;
+    logic [TwiddleIndexWidth-1:0] mirror5;
+    logic [AddressWidth-1:0] address;
+    logic swap;
+    logic negate_re;
+    logic negate_im;
     logic [AddressWidth-1:0] address_q;
+    ppl_table_e table_q;
     logic swap_q;
     logic negate_re_q;
     logic negate_im_q;
     logic [TwiddleWidth-1:0] cos_value;
     logic [TwiddleWidth-1:0] sin_value;
-    logic [TwiddleWidth-1:0] re_magnitude;
-    logic [TwiddleWidth-1:0] im_magnitude;
+    logic [TwiddleWidth-1:0] re_value;
+    logic [TwiddleWidth-1:0] im_value;
 
-    // fold into the first octant
-    assign quadrant = index_i[port][TwiddleIndexWidth-1-:2];
-    assign upper = index_i[port][OctantOffsetWidth];
-    assign offset = index_i[port][OctantOffsetWidth-1:0];
+    // fold into the stored part of the table
+    assign index = index_i[port];
+    assign quadrant = index[TwiddleIndexWidth-1-:2];
+    assign upper = index[OctantOffsetWidth];
+    assign offset = index[OctantOffsetWidth-1:0];
+    assign fold3 = index > Table3Last;
+    assign fold5 = index > Table5Last;
+    assign mirror3 = Table3Period - index;
+    assign mirror5 = Table5Period - index;
 
-    always_ff @(posedge clk_i) begin
-      address_q <= upper ? OctantSpan - AddressWidth'(offset) : AddressWidth'(offset);
-      swap_q <= upper ^ quadrant[0];
-      negate_re_q <= quadrant[1] ^ quadrant[0];
-      negate_im_q <= ~quadrant[1];
+    always_comb begin
+      address = upper ? OctantSpan - AddressWidth'(offset) : AddressWidth'(offset);
+      swap = upper ^ quadrant[0];
+      negate_re = quadrant[1] ^ quadrant[0];
+      negate_im = ~quadrant[1];
+      if (ServesTable3 && table_i == Table729) begin
+        address = AddressWidth'(fold3 ? mirror3 : index);
+        swap = 1'b0;
+        negate_re = 1'b0;
+        negate_im = !fold3;
+      end else if (ServesTable5 && table_i == Table125) begin
+        address = AddressWidth'(fold5 ? mirror5 : index);
+        swap = 1'b0;
+        negate_re = 1'b0;
+        negate_im = !fold5;
+      end
     end
 
-    // table read and quadrant restore
+    always_ff @(posedge clk_i) begin
+      address_q <= address;
+      table_q <= table_i;
+      swap_q <= swap;
+      negate_re_q <= negate_re;
+      negate_im_q <= negate_im;
+    end
+
+    // table read and sign restore
     assign cos_value = TwiddleCos[address_q];
     assign sin_value = TwiddleSin[address_q];
-    assign re_magnitude = swap_q ? sin_value : cos_value;
-    assign im_magnitude = swap_q ? cos_value : sin_value;
+
+    always_comb begin
+      re_value = swap_q ? sin_value : cos_value;
+      im_value = swap_q ? cos_value : sin_value;
+      if (ServesTable3 && table_q == Table729) begin
+        re_value = Twiddle3Cos[address_q[Table3AddressWidth-1:0]];
+        im_value = Twiddle3Sin[address_q[Table3AddressWidth-1:0]];
+      end else if (ServesTable5 && table_q == Table125) begin
+        re_value = Twiddle5Cos[address_q[Table5AddressWidth-1:0]];
+        im_value = Twiddle5Sin[address_q[Table5AddressWidth-1:0]];
+      end
+    end
 
     always_ff @(posedge clk_i) begin
-      twiddle_o[port].re <= negate_re_q ? -re_magnitude : re_magnitude;
-      twiddle_o[port].im <= negate_im_q ? -im_magnitude : im_magnitude;
+      twiddle_o[port].re <= negate_re_q ? -re_value : re_value;
+      twiddle_o[port].im <= negate_im_q ? -im_value : im_value;
     end
 
 `ifndef SYNTHESIS

@@ -1,0 +1,112 @@
+module ppl_butterfly_radix3
+  import ppl_pkg::*;
+#(
+    parameter int unsigned TermWidth = OperandWidth + 2,
+    parameter int unsigned SumWidth  = TermWidth + 4
+) (
+    input logic clk_i,
+
+    input logic signed [TermWidth-1:0] term_re_i[3],
+    input logic signed [TermWidth-1:0] term_im_i[3],
+    // bit of the store rounding half that 2 * t_0 cannot carry in t_0
+    input logic                        half_i,
+
+    // z_0 to z_2 one stage after the last register, as the radix-8 sums
+    output logic signed [SumWidth-1:0] sum_re_o[3],
+    output logic signed [SumWidth-1:0] sum_im_o[3]
+);
+
+  localparam int unsigned Legs = 3;
+  localparam int unsigned Components = 2;
+  localparam int unsigned PairWidth = TermWidth + 1;
+  localparam int unsigned S3 = 56756;
+  localparam int unsigned S3Bits = 15;
+
+  // input register
+  logic signed [TermWidth-1:0] term_q[Components][Legs];
+  logic half_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned leg = 0; leg < Legs; leg++) begin
+      term_q[0][leg] <= term_re_i[leg];
+      term_q[1][leg] <= term_im_i[leg];
+    end
+    half_q <= half_i;
+  end
+
+  // u, v and 2 * t_0 with the rounding half
+  logic signed [PairWidth-1:0] u_q[Components];
+  logic signed [PairWidth-1:0] v_q[Components];
+  logic signed [PairWidth-1:0] double_q[Components];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned part = 0; part < Components; part++) begin
+      u_q[part] <= PairWidth'(term_q[part][1]) + PairWidth'(term_q[part][2]);
+      v_q[part] <= PairWidth'(term_q[part][1]) - PairWidth'(term_q[part][2]);
+      double_q[part] <= {term_q[part][0], half_q};
+    end
+  end
+
+  // w = rnd(S3 * v, 15)
+  logic signed [SumWidth-1:0] w_raw[Components];
+  logic [S3Bits-1:0] w_fraction[Components];
+
+  for (genvar part = 0; part < Components; part++) begin : gen_scale
+    ppl_butterfly_scale #(
+        .InputWidth (PairWidth),
+        .OutputWidth(SumWidth),
+        .Constant   (S3),
+        .FracBits   (S3Bits)
+    ) u_scale (
+        .clk_i     (clk_i),
+        .value_i   (v_q[part]),
+        .value_o   (w_raw[part]),
+        .fraction_o(w_fraction[part])
+    );
+  end
+
+  // c = 2 * t_0 - u and z_0 = 2 * t_0 + 2 * u, held while w is formed
+  logic signed [SumWidth-1:0] center_q[2][Components];
+  logic signed [SumWidth-1:0] zero_q  [3][Components];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned part = 0; part < Components; part++) begin
+      center_q[0][part] <= SumWidth'(double_q[part]) - SumWidth'(u_q[part]);
+      zero_q[0][part]   <= SumWidth'(double_q[part]) + (SumWidth'(u_q[part]) <<< 1);
+    end
+    center_q[1] <= center_q[0];
+    zero_q[1]   <= zero_q[0];
+    zero_q[2]   <= zero_q[1];
+  end
+
+  // tie correction of w
+  logic signed [SumWidth-1:0] w[Components];
+
+  always_comb begin
+    for (int unsigned part = 0; part < Components; part++) begin
+      w[part] = w_raw[part];
+      if (w_fraction[part] == '0) begin
+        w[part][0] = 1'b0;
+      end
+    end
+  end
+
+  // z_1 and z_2, c plus and minus -i * w
+  logic signed [SumWidth-1:0] one_q[Components];
+  logic signed [SumWidth-1:0] two_q[Components];
+
+  always_ff @(posedge clk_i) begin
+    one_q[0] <= center_q[1][0] + w[1];
+    one_q[1] <= center_q[1][1] - w[0];
+    two_q[0] <= center_q[1][0] - w[1];
+    two_q[1] <= center_q[1][1] + w[0];
+  end
+
+  assign sum_re_o[0] = zero_q[2][0];
+  assign sum_im_o[0] = zero_q[2][1];
+  assign sum_re_o[1] = one_q[0];
+  assign sum_im_o[1] = one_q[1];
+  assign sum_re_o[2] = two_q[0];
+  assign sum_im_o[2] = two_q[1];
+
+endmodule
