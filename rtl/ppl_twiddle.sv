@@ -110,12 +110,31 @@ module ppl_twiddle
 `ifndef SYNTHESIS
     localparam logic signed [TwiddleWidth-1:0] Unity = TwiddleWidth'(1 << TwiddleFracBits);
 
+    // Only indices inside the selected table's period give a defined entry. The pipeline
+    // holds arbitrary indices before its first valid group, so the range is checked only
+    // behind an index that was in the domain.
+    logic in_domain;
+    logic [1:0] in_domain_q;
+
+    always_comb begin
+      unique case (table_i)
+        Table4096: in_domain = 1'b1;
+        Table729:  in_domain = ServesTable3 && index < Table3Period;
+        Table125:  in_domain = ServesTable5 && index < Table5Period;
+        default:   in_domain = 1'b0;
+      endcase
+    end
+
+    always_ff @(posedge clk_i) begin
+      in_domain_q <= {in_domain_q[0], in_domain};
+    end
+
     a_re_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        twiddle_o[port].re <= Unity && twiddle_o[port].re >= -Unity);
+        in_domain_q[1] |-> twiddle_o[port].re <= Unity && twiddle_o[port].re >= -Unity);
     a_im_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        twiddle_o[port].im <= Unity && twiddle_o[port].im >= -Unity);
+        in_domain_q[1] |-> twiddle_o[port].im <= Unity && twiddle_o[port].im >= -Unity);
 `endif
   end
 
