@@ -17,10 +17,7 @@ module ppl_drain
 
     // buffers
     output ppl_port_t                    read_o,
-    // only lanes 0 to 3 are read, the other lanes of the read data stay unused
-    /* verilator lint_off UNUSEDSIGNAL */
     input  ppl_rdata_t                   rdata_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                         release_valid_o,
     output logic       [BufferWidth-1:0] release_buffer_o,
 
@@ -40,8 +37,10 @@ module ppl_drain
     output logic busy_o
 );
 
-  // the fifo covers the credit loop: pop, read issue, pool latency and the four conversion stages
+  // the fifo covers the credit loop of pop, hand-off and the four conversion stages
   localparam int unsigned FifoDepth = 16;
+  // 64 positions ride out the bank clusters of the precoding sizes at four words a cycle
+  localparam int unsigned WindowSlots = 64;
   localparam int unsigned CreditWidth = $clog2(FifoDepth + 1);
   localparam int unsigned BeatWidth = IndexWidth - $clog2(BeatSamples);
   localparam int unsigned LaneShift = $clog2(BeatSamples);
@@ -75,7 +74,7 @@ module ppl_drain
     end
   end
 
-  assign beats = DmaBeatsWidth'(1) << (job_q.plan.n_log2 - 4'(LaneShift));
+  assign beats = DmaBeatsWidth'(job_q.plan.size >> LaneShift);
 
   // output shift from the range of the final words
   logic start_q;
@@ -113,9 +112,11 @@ module ppl_drain
   assign setup_done = (state_q == StateShift) && range_shift_valid;
 
   always_ff @(posedge clk_i) begin
-    if (setup_done) begin
-      shift_q     <= shift;
+    if (start_q) begin
       last_beat_q <= BeatWidth'(beats - 1'b1);
+    end
+    if (setup_done) begin
+      shift_q <= shift;
     end
     if (state_q == StateRun) begin
       exponent_q <= job_q.exponent + ExpWidth'(shift_q);
@@ -126,27 +127,34 @@ module ppl_drain
   logic request_pending_q;
   logic request_sent_q;
   logic reading_q;
-  logic [BeatWidth-1:0] read_beat_q;
+  logic inserted_all_q;
+  logic [BeatWidth-1:0] insert_beat_q;
+  logic [BeatWidth-1:0] beat_q;
   logic [CreditWidth-1:0] credit_q;
-  logic read_issue;
-  logic read_final;
+  logic insert;
+  logic insert_final;
+  logic window_idle;
+  logic hand_off_valid;
+  logic hand_off_ready;
+  logic hand_off;
   logic write_final;
   logic pop;
   logic stats_done;
   logic sat_done_q;
 
-  assign read_issue = reading_q && (credit_q != '0);
-  assign read_final = read_issue && (read_beat_q == last_beat_q);
   assign pop = wr_data_valid_o && wr_data_ready_i;
   assign write_final = pop && wr_data_o.last;
+  assign insert_final = insert && (insert_beat_q == last_beat_q);
+
+  // beats go to the conversion only once the shift is known and the fifo has a credit for them
+  assign hand_off_ready = (state_q == StateRun) && (credit_q != '0);
+  assign hand_off = hand_off_valid && hand_off_ready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q           <= StateIdle;
       request_pending_q <= 1'b0;
       request_sent_q    <= 1'b0;
-      reading_q         <= 1'b0;
-      read_beat_q       <= '0;
     end else begin
       unique case (state_q)
         StateIdle: begin
@@ -158,8 +166,6 @@ module ppl_drain
           if (range_shift_valid) begin
             state_q           <= StateRun;
             request_pending_q <= 1'b1;
-            reading_q         <= 1'b1;
-            read_beat_q       <= '0;
           end
         end
         StateRun: begin
@@ -182,23 +188,60 @@ module ppl_drain
         request_pending_q <= 1'b0;
         request_sent_q    <= 1'b1;
       end
+    end
+  end
 
-      if (read_issue) begin
-        read_beat_q <= read_beat_q + 1'b1;
-        if (read_final) begin
+  // reads run from the job start until every position is back in the window
+  logic release_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reading_q      <= 1'b0;
+      inserted_all_q <= 1'b0;
+      insert_beat_q  <= '0;
+      release_q      <= 1'b0;
+    end else begin
+      release_q <= 1'b0;
+      if (start_q) begin
+        reading_q      <= 1'b1;
+        inserted_all_q <= 1'b0;
+        insert_beat_q  <= '0;
+      end else begin
+        if (insert) begin
+          insert_beat_q <= insert_beat_q + 1'b1;
+        end
+        if (insert_final) begin
+          inserted_all_q <= 1'b1;
+        end
+        if (reading_q && inserted_all_q && window_idle) begin
           reading_q <= 1'b0;
+          release_q <= 1'b1;
         end
       end
     end
   end
 
-  // credits count free fifo entries not yet promised to a read in flight
+  assign release_valid_o  = release_q;
+  assign release_buffer_o = job_q.buffer;
+
+  // beats handed to the conversion
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+    end else if (start_q) begin
+      beat_q <= '0;
+    end else if (hand_off) begin
+      beat_q <= beat_q + 1'b1;
+    end
+  end
+
+  // credits count free fifo entries not yet promised to a beat in the conversion
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q <= CreditWidth'(FifoDepth);
-    end else if (read_issue && !pop) begin
+    end else if (hand_off && !pop) begin
       credit_q <= credit_q - 1'b1;
-    end else if (pop && !read_issue) begin
+    end else if (pop && !hand_off) begin
       credit_q <= credit_q + 1'b1;
     end
   end
@@ -212,82 +255,46 @@ module ppl_drain
     wr_req_o.tag   = DmaTagWidth'(job_q.job.seq);
   end
 
-  // buffer reads, four consecutive samples a cycle
-  logic read_valid_q;
-  logic read_last_q;
-  logic [BeatSamples-1:0][BankWidth-1:0] read_bank_q;
-  logic [BeatSamples-1:0][OffsetWidth-1:0] read_offset_q;
-  logic [BeatSamples-1:0][BankWidth-1:0] read_bank;
-  logic [BeatSamples-1:0][OffsetWidth-1:0] read_offset;
+  // storage index of every output position
+  logic insert_valid;
+  logic insert_ready;
+  logic [BeatSamples-1:0][BankWidth-1:0] insert_bank;
+  logic [BeatSamples-1:0][OffsetWidth-1:0] insert_offset;
 
-  for (genvar j = 0; j < BeatSamples; j++) begin : g_map
-    ppl_bank_map u_bank_map (
-        .plan_i  (job_q.plan),
-        .index_i ({read_beat_q, LaneShift'(j)}),
-        .bank_o  (read_bank[j]),
-        .offset_o(read_offset[j])
-    );
-  end
+  ppl_drain_index u_index (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (start_q),
+      .plan_i     (job_q.plan),
+      .last_beat_i(last_beat_q),
+      .valid_o    (insert_valid),
+      .ready_i    (insert_ready),
+      .bank_o     (insert_bank),
+      .offset_o   (insert_offset)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_valid_q <= 1'b0;
-      read_last_q  <= 1'b0;
-    end else begin
-      read_valid_q <= read_issue;
-      read_last_q  <= read_final;
-    end
-  end
+  // out-of-order reads into the reorder window
+  ppl_word_t [BeatSamples-1:0] hand_off_words;
 
-  always_ff @(posedge clk_i) begin
-    if (read_issue) begin
-      read_bank_q   <= read_bank;
-      read_offset_q <= read_offset;
-    end
-  end
+  assign insert = insert_valid && insert_ready;
 
-  always_comb begin
-    read_o = '0;
-    read_o.buffer = job_q.buffer;
-    for (int j = 0; j < BeatSamples; j++) begin
-      read_o.lanes[j].valid  = read_valid_q;
-      read_o.lanes[j].bank   = read_bank_q[j];
-      read_o.lanes[j].offset = read_offset_q[j];
-    end
-  end
-
-  // track the pool latency to find the last read word
-  logic [PoolReadLatency-1:0] return_valid_q;
-  logic [PoolReadLatency-1:0] return_last_q;
-  logic beat_valid;
-  logic beat_last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      return_valid_q <= '0;
-      return_last_q  <= '0;
-    end else begin
-      return_valid_q <= {return_valid_q[PoolReadLatency-2:0], read_valid_q};
-      return_last_q  <= {return_last_q[PoolReadLatency-2:0], read_last_q};
-    end
-  end
-
-  assign beat_valid = return_valid_q[PoolReadLatency-1];
-  assign beat_last  = return_last_q[PoolReadLatency-1];
-
-  // the buffer goes back one cycle after the last word has left the pool
-  logic release_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_q <= 1'b0;
-    end else begin
-      release_q <= beat_valid && beat_last;
-    end
-  end
-
-  assign release_valid_o  = release_q;
-  assign release_buffer_o = job_q.buffer;
+  ppl_drain_window #(
+      .Slots(WindowSlots)
+  ) u_window (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .buffer_i       (job_q.buffer),
+      .insert_valid_i (insert_valid),
+      .insert_ready_o (insert_ready),
+      .insert_bank_i  (insert_bank),
+      .insert_offset_i(insert_offset),
+      .read_o         (read_o),
+      .rdata_i        (rdata_i),
+      .beat_valid_o   (hand_off_valid),
+      .beat_ready_i   (hand_off_ready),
+      .beat_words_o   (hand_off_words),
+      .idle_o         (window_idle)
+  );
 
   // output conversion
   logic convert_valid;
@@ -298,11 +305,11 @@ module ppl_drain
   ppl_drain_convert u_convert (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .valid_i  (beat_valid),
-      .last_i   (beat_last),
+      .valid_i  (hand_off),
+      .last_i   (beat_q == last_beat_q),
       .inverse_i(job_q.job.inverse),
       .shift_i  (shift_q),
-      .words_i  (rdata_i.data[BeatSamples-1:0]),
+      .words_i  (hand_off_words),
       .valid_o  (convert_valid),
       .last_o   (convert_last),
       .samples_o(convert_samples),
@@ -440,10 +447,12 @@ module ppl_drain
   a_credit_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditWidth'(FifoDepth));
 
-  // read data returns when expected
-  a_read_return :
+  // reads are over before the job can finish
+  a_release_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |-> !reading_q);
+  a_last_beat_inserted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rdata_i.valid[BeatSamples-1:0] == {BeatSamples{beat_valid}});
+      hand_off && (beat_q == last_beat_q) |-> inserted_all_q);
 
   // the job finishes with every credit back
   a_credits_back :

@@ -3,10 +3,15 @@
 module tb_drain;
 
   import ppl_pkg::*;
-  import buffers_ref_pkg::*;
+  import ppl_plan_pkg::*;
+  import drain_ref_pkg::*;
 
-  localparam int WatchdogCycles = 300000;
+  localparam int WatchdogCycles = 2000000;
   localparam int FullScale = 1 << (WordWidth - 1);
+  // idle cycles allowed between the first and last beat of a job while W is always ready
+  localparam int PowerOfTwoIdleLimit = 0;
+  localparam int PrecodingIdleLimit = 12;
+  localparam int NumClasses = 3;
 
   typedef enum {
     DataRandom,
@@ -17,9 +22,10 @@ module tb_drain;
     DataTies
   } data_e;
 
+  // words are held by storage index
   typedef struct {
     int id;
-    int log2n;
+    size_t size;
     bit inverse;
     ppl_mode_e mode;
     int out_shift;
@@ -92,6 +98,7 @@ module tb_drain;
   job_t active;
   bit have_active = 1'b0;
   ppl_word_t mem[NumBuffers][NumBanks][BankDepth];
+  int owner[NumBuffers][NumBanks][BankDepth];
   rdata_t returns[$];
 
   // expected output of the active job
@@ -103,13 +110,22 @@ module tb_drain;
   // progress of the active job
   bit request_seen;
   int beats_seen;
-  int reads_seen;
+  int words_read;
+  int read_count[];
   longint last_read_cycle;
   bit released;
   bit result_checked;
+  longint accept_cycle;
   longint first_beat_cycle;
   longint last_beat_cycle;
   int idle_between_beats;
+
+  // rate figures per size class
+  bit rate_check = 1'b0;
+  int rate_jobs[NumClasses];
+  int worst_idle[NumClasses];
+  int worst_startup[NumClasses];
+  string class_name[NumClasses] = '{"2^a", "2^a*3^b", "2^a*3^b*5^c"};
 
   // knobs
   int offer_percent = 70;
@@ -128,15 +144,28 @@ module tb_drain;
   int samples_checked = 0;
   int jobs_done = 0;
   int sat_jobs = 0;
+  size_t sizes[$];
 
   function automatic void fail(string message);
     errors++;
     if (errors <= 20) begin
       $display("ERROR at cycle %0d: %s", cycle, message);
+      $fflush();
     end
   endfunction
 
-  function automatic int random_word(data_e kind, int k, int n);
+  function automatic int beats_of(job_t job);
+    return job.size.n / BeatSamples;
+  endfunction
+
+  function automatic int class_of(size_t size);
+    if (size.p3 == 0) begin
+      return 0;
+    end
+    return (size.p5 == 0) ? 1 : 2;
+  endfunction
+
+  function automatic int random_word(data_e kind);
     case (kind)
       DataFullScale: begin
         case ($urandom_range(
@@ -155,14 +184,13 @@ module tb_drain;
     endcase
   endfunction
 
-  function automatic void new_job(int log2n, data_e kind, ppl_mode_e mode, bit inverse,
+  function automatic void new_job(int n, data_e kind, ppl_mode_e mode, bit inverse,
                                   bit consistent_range);
     job_t job;
-    int n = 1 << log2n;
     int peak = 0;
     int extent[4] = '{-FullScale, FullScale - 1, -FullScale, FullScale - 1};
     job.id = next_id++;
-    job.log2n = log2n;
+    job.size = size_of(n);
     job.inverse = inverse;
     job.mode = mode;
     job.out_shift = $urandom_range(15);
@@ -171,18 +199,18 @@ module tb_drain;
     job.buffer = $urandom_range(NumBuffers - 1);
     job.dst_addr = AddrWidth'({$urandom_range(255), 24'h0} + (job.id << 16));
     job.words = new[n];
-    foreach (job.words[k]) begin
-      job.words[k].i = WordWidth'(random_word(kind, k, n));
-      job.words[k].q = WordWidth'(random_word(kind, k, n));
-      if (kind == DataInverseCorner && k == n - 1) begin
-        job.words[k].q = WordWidth'(-32768);
+    foreach (job.words[t]) begin
+      job.words[t].i = WordWidth'(random_word(kind));
+      job.words[t].q = WordWidth'(random_word(kind));
+      if (kind == DataInverseCorner && t == n - 1) begin
+        job.words[t].q = WordWidth'(-32768);
       end
-      peak |= mag(int'(job.words[k].i)) | mag(int'(job.words[k].q));
-      if (consistent_range || k < n / 8) begin
-        extent[0] = (int'(job.words[k].i) > extent[0]) ? int'(job.words[k].i) : extent[0];
-        extent[1] = (int'(job.words[k].i) < extent[1]) ? int'(job.words[k].i) : extent[1];
-        extent[2] = (int'(job.words[k].q) > extent[2]) ? int'(job.words[k].q) : extent[2];
-        extent[3] = (int'(job.words[k].q) < extent[3]) ? int'(job.words[k].q) : extent[3];
+      peak |= mag(int'(job.words[t].i)) | mag(int'(job.words[t].q));
+      if (consistent_range || t < n / 8) begin
+        extent[0] = (int'(job.words[t].i) > extent[0]) ? int'(job.words[t].i) : extent[0];
+        extent[1] = (int'(job.words[t].i) < extent[1]) ? int'(job.words[t].i) : extent[1];
+        extent[2] = (int'(job.words[t].q) > extent[2]) ? int'(job.words[t].q) : extent[2];
+        extent[3] = (int'(job.words[t].q) < extent[3]) ? int'(job.words[t].q) : extent[3];
       end
     end
     job.peak = peak;
@@ -203,16 +231,16 @@ module tb_drain;
     c.job.seq = SeqWidth'(job.id);
     c.job.desc_index = RingIndexWidth'(job.id + 1000);
     c.job.tag = TagWidth'(job.id * 3);
-    c.job.p2 = 4'(job.log2n);
+    c.job.p2 = 4'(job.size.p2);
+    c.job.p3 = 3'(job.size.p3);
+    c.job.p5 = 2'(job.size.p5);
     c.job.inverse = job.inverse;
     c.job.mode = job.mode;
     c.job.schedule = ScheduleWidth'(job.out_shift) << 24;
     c.job.dst_addr = job.dst_addr;
     c.job.dst_stride = 1;
     c.job.src_stride = 1;
-    c.plan.n_log2 = 4'(job.log2n);
-    c.plan.num_passes = 4'(num_passes(job.log2n));
-    c.plan.first_log2 = 2'((job.log2n % 3 == 0) ? 3 : job.log2n % 3);
+    c.plan = plan_of(c.job);
     c.buffer = BufferWidth'(job.buffer);
     c.exponent = ExpWidth'(job.exponent);
     c.peak = PeakWidth'(job.peak);
@@ -224,9 +252,9 @@ module tb_drain;
     return c;
   endfunction
 
-  // output rule of the specification, written out for every sample of the job
+  // output rule of the specification, sample k from the word at its Chinese remainder index
   function automatic void expect_job(job_t job);
-    int n = 1 << job.log2n;
+    int n = job.size.n;
     longint q_high = job.inverse ? -longint'(job.q_min) : longint'(job.q_max);
     longint q_low = job.inverse ? -longint'(job.q_max) : longint'(job.q_min);
     longint high = (longint'(job.i_max) > q_high) ? longint'(job.i_max) : q_high;
@@ -236,8 +264,9 @@ module tb_drain;
     expected_samples = new[n];
     expected_peak = 0;
     for (int k = 0; k < n; k++) begin
-      longint i = longint'(int'(job.words[k].i));
-      longint q = longint'(int'(job.words[k].q));
+      ppl_word_t word = job.words[output_index(job.size, k)];
+      longint i = longint'(int'(word.i));
+      longint q = longint'(int'(word.q));
       int out_i;
       int out_q;
       if (job.inverse) begin
@@ -267,12 +296,27 @@ module tb_drain;
     end
   endfunction
 
+  // pool contents by the bank rule, with the storage index each location holds
   function automatic void place_job(job_t job);
-    for (int k = 0; k < (1 << job.log2n); k++) begin
+    for (int bank = 0; bank < NumBanks; bank++) begin
+      for (int offset = 0; offset < BankDepth; offset++) begin
+        owner[job.buffer][bank][offset] = -1;
+      end
+    end
+    for (int t = 0; t < job.size.n; t++) begin
       int bank;
       int offset;
-      bank_place(job.log2n, k, bank, offset);
-      mem[job.buffer][bank][offset] = job.words[k];
+      bank_place(job.size, t, bank, offset);
+      if (owner[job.buffer][bank][offset] != -1) begin
+        fail($sformatf(
+             "bank rule places indices %0d and %0d of %0d points together",
+             owner[job.buffer][bank][offset],
+             t,
+             job.size.n
+             ));
+      end
+      mem[job.buffer][bank][offset]   = job.words[t];
+      owner[job.buffer][bank][offset] = t;
     end
   endfunction
 
@@ -333,7 +377,7 @@ module tb_drain;
   endfunction
 
   function automatic void observe();
-    // buffer reads
+    // buffer reads, distinct banks and every storage index once
     if (read_valid()) begin
       rdata_t r;
       bit [NumBanks-1:0] banks = '0;
@@ -346,15 +390,28 @@ module tb_drain;
       end
       for (int l = 0; l < NumLanes; l++) begin
         if (read.lanes[l].valid) begin
+          int t = owner[read.buffer][read.lanes[l].bank][read.lanes[l].offset];
           if (banks[read.lanes[l].bank]) begin
             fail("two read lanes on one bank");
           end
           banks[read.lanes[l].bank] = 1'b1;
           r.valid[l] = 1'b1;
           r.data[l] = mem[read.buffer][read.lanes[l].bank][read.lanes[l].offset];
+          if (t < 0) begin
+            fail($sformatf(
+                 "read of bank %0d offset %0d, which holds no word of the job",
+                 read.lanes[l].bank,
+                 read.lanes[l].offset
+                 ));
+          end else if (have_active && t < read_count.size()) begin
+            read_count[t]++;
+            if (read_count[t] > 1) begin
+              fail($sformatf("job %0d storage index %0d read twice", active.id, t));
+            end
+          end
+          words_read++;
         end
       end
-      reads_seen++;
       last_read_cycle = cycle;
       returns.push_back(r);
     end
@@ -364,9 +421,16 @@ module tb_drain;
         fail("release outside a job or twice");
       end else if (release_buffer != BufferWidth'(active.buffer)) begin
         fail($sformatf("release of buffer %0d, the job owns %0d", release_buffer, active.buffer));
-      end else if (reads_seen != (1 << active.log2n) / BeatSamples ||
-                   cycle < last_read_cycle + PoolReadLatency) begin
+      end else if (words_read != active.size.n || cycle < last_read_cycle + PoolReadLatency) begin
         fail("buffer released before its last read returned");
+      end else begin
+        foreach (read_count[t]) begin
+          if (read_count[t] != 1) begin
+            fail($sformatf("job %0d storage index %0d read %0d times", active.id, t, read_count[t]
+                 ));
+            break;
+          end
+        end
       end
       released = 1'b1;
     end
@@ -374,9 +438,8 @@ module tb_drain;
     // result, checked when first presented
     if (result_valid && have_active && !result_checked) begin
       result_checked = 1'b1;
-      if (beats_seen != (1 << active.log2n) / BeatSamples) begin
-        fail($sformatf(
-             "result after %0d of %0d beats", beats_seen, (1 << active.log2n) / BeatSamples));
+      if (beats_seen != beats_of(active)) begin
+        fail($sformatf("result after %0d of %0d beats", beats_seen, beats_of(active)));
       end
       if (!released) begin
         fail("result before the buffer was released");
@@ -396,13 +459,42 @@ module tb_drain;
         fail($sformatf(
              "job %0d sat count %0d, expected %0d", active.id, result.sat_count, expected_sat));
       end
+      if (rate_check) begin
+        check_rate();
+      end
     end else if (result_valid && !have_active) begin
       fail("result with no job");
     end
 
-    if (have_active && beats_seen > 0 && beats_seen < (1 << active.log2n) / BeatSamples &&
-        !wr_data_valid) begin
+    if (have_active && beats_seen > 0 && beats_seen < beats_of(active) && !wr_data_valid) begin
       idle_between_beats++;
+    end
+  endfunction
+
+  // with W always ready the beats must follow each other within the class limit
+  function automatic void check_rate();
+    int size_class = class_of(active.size);
+    int idle = int'(last_beat_cycle - first_beat_cycle + 1) - beats_of(active);
+    int startup = int'(first_beat_cycle - accept_cycle);
+    int limit = (size_class == 0) ? PowerOfTwoIdleLimit : PrecodingIdleLimit;
+    rate_jobs[size_class]++;
+    if (idle > worst_idle[size_class]) begin
+      worst_idle[size_class] = idle;
+    end
+    if (startup > worst_startup[size_class]) begin
+      worst_startup[size_class] = startup;
+    end
+    if (idle > limit || idle != idle_between_beats) begin
+      fail($sformatf(
+           "%0d points: %0d beats in %0d cycles, %0d idle, limit %0d",
+           active.size.n,
+           beats_of(
+               active
+           ),
+           last_beat_cycle - first_beat_cycle + 1,
+           idle,
+           limit
+           ));
     end
   endfunction
 
@@ -414,24 +506,27 @@ module tb_drain;
       expect_job(active);
       request_seen = 1'b0;
       beats_seen = 0;
-      reads_seen = 0;
+      words_read = 0;
+      read_count = new[active.size.n];
       released = 1'b0;
       result_checked = 1'b0;
       idle_between_beats = 0;
+      accept_cycle = cycle;
     end
 
     if (wr_req_valid && wr_req_ready) begin
       if (!have_active || request_seen) begin
         fail("write request outside a job or twice");
-      end else if (wr_req.addr != active.dst_addr ||
-                   wr_req.beats != DmaBeatsWidth'((1 << active.log2n) / BeatSamples)) begin
+      end else if (wr_req.addr != active.dst_addr || wr_req.beats != DmaBeatsWidth'(beats_of(
+              active
+          ))) begin
         fail($sformatf("write request %p for job %0d", wr_req, active.id));
       end
       request_seen = 1'b1;
     end
 
     if (wr_data_valid && wr_data_ready) begin
-      int total = (1 << active.log2n) / BeatSamples;
+      int total = have_active ? beats_of(active) : 0;
       if (!have_active || !request_seen) begin
         fail("write data before its request");
       end else if (beats_seen >= total) begin
@@ -446,8 +541,9 @@ module tb_drain;
           samples_checked++;
           if (got !== want) begin
             fail($sformatf(
-                 "job %0d sample %0d is %h, expected %h",
+                 "job %0d (%0d points) sample %0d is %h, expected %h",
                  active.id,
+                 active.size.n,
                  BeatSamples * beats_seen + j,
                  got,
                  want
@@ -525,52 +621,61 @@ module tb_drain;
       failed++;
       $display("FAIL %s", name);
     end
+    $fflush();
+  endtask
+
+  task automatic all_ready(bit ready);
+    request_ready_percent = ready ? 100 : 60;
+    data_ready_percent = ready ? 100 : 60;
+    result_ready_percent = ready ? 100 : 60;
+    offer_percent = ready ? 100 : 70;
   endtask
 
   initial begin
     int start;
+    legal_sizes(sizes);
     reset_cycles = 2;
     wait (rst_ni);
 
-    // every size and direction, dynamic scaling
+    // every legal size in both directions under random backpressure
     start = errors;
-    for (int log2n = 7; log2n <= 12; log2n++) begin
-      new_job(log2n, DataRandom, ModeDynamic, 1'b0, 1'b1);
-      new_job(log2n, DataSmall, ModeDynamic, 1'b1, 1'b1);
+    if (sizes.size() != 59) begin
+      fail($sformatf("%0d legal sizes, expected 59", sizes.size()));
+    end
+    foreach (sizes[j]) begin
+      new_job(sizes[j].n, DataRandom, ModeDynamic, 1'b0, 1'b1);
+      new_job(sizes[j].n, DataRandom, ModeDynamic, 1'b1, 1'b1);
     end
     wait_drained();
     scenario("every size", start);
 
     // corners of the output rule
     start = errors;
-    new_job(7, DataFullScale, ModeDynamic, 1'b0, 1'b1);
-    new_job(7, DataFullScale, ModeDynamic, 1'b1, 1'b1);
-    new_job(8, DataZero, ModeDynamic, 1'b0, 1'b1);
-    new_job(8, DataZero, ModeDynamic, 1'b1, 1'b1);
-    new_job(7, DataInverseCorner, ModeDynamic, 1'b1, 1'b1);
-    new_job(7, DataInverseCorner, ModeUnscaled, 1'b1, 1'b1);
-    new_job(9, DataTies, ModeDynamic, 1'b0, 1'b1);
-    new_job(9, DataTies, ModeFixed, 1'b1, 1'b1);
-    new_job(7, DataFullScale, ModeUnscaled, 1'b0, 1'b1);
-    new_job(7, DataRandom, ModeFixed, 1'b0, 1'b1);
+    new_job(128, DataFullScale, ModeDynamic, 1'b0, 1'b1);
+    new_job(128, DataFullScale, ModeDynamic, 1'b1, 1'b1);
+    new_job(256, DataZero, ModeDynamic, 1'b0, 1'b1);
+    new_job(60, DataZero, ModeDynamic, 1'b1, 1'b1);
+    new_job(128, DataInverseCorner, ModeDynamic, 1'b1, 1'b1);
+    new_job(12, DataInverseCorner, ModeUnscaled, 1'b1, 1'b1);
+    new_job(512, DataTies, ModeDynamic, 1'b0, 1'b1);
+    new_job(36, DataTies, ModeFixed, 1'b1, 1'b1);
+    new_job(24, DataFullScale, ModeUnscaled, 1'b0, 1'b1);
+    new_job(3240, DataRandom, ModeFixed, 1'b0, 1'b1);
     wait_drained();
     scenario("output rule corners", start);
 
     // ranges that understate the data, so the conversion saturates and counts
     start = errors;
     for (int j = 0; j < 8; j++) begin
-      new_job(7, DataFullScale, ModeDynamic, j[0], 1'b0);
+      new_job(j < 4 ? 128 : 60, DataFullScale, ModeDynamic, j[0], 1'b0);
     end
     wait_drained();
     scenario("saturation count", start);
 
     // full rate with no write backpressure
     start = errors;
-    request_ready_percent = 100;
-    data_ready_percent = 100;
-    result_ready_percent = 100;
-    offer_percent = 100;
-    new_job(12, DataRandom, ModeDynamic, 1'b0, 1'b1);
+    all_ready(1'b1);
+    new_job(4096, DataRandom, ModeDynamic, 1'b0, 1'b1);
     wait_drained();
     $display("4096-point drain: %0d beats in %0d cycles, %0d idle cycles between beats",
              beats_seen, last_beat_cycle - first_beat_cycle + 1, idle_between_beats);
@@ -579,31 +684,48 @@ module tb_drain;
     end
     scenario("full rate", start);
 
+    // rate of every legal size with W always ready
+    start = errors;
+    rate_check = 1'b1;
+    foreach (sizes[j]) begin
+      new_job(sizes[j].n, DataRandom, ModeDynamic, j[0], 1'b1);
+    end
+    wait_drained();
+    rate_check = 1'b0;
+    for (int c = 0; c < NumClasses; c++) begin
+      $display("%-12s %2d sizes, at most %0d idle cycles between beats, start-up %0d cycles",
+               class_name[c], rate_jobs[c], worst_idle[c], worst_startup[c]);
+    end
+    if (rate_jobs[0] + rate_jobs[1] + rate_jobs[2] != 59) begin
+      fail("rate figures missing for some sizes");
+    end
+    scenario("rate of every size", start);
+
     // random jobs under random backpressure
     start = errors;
-    request_ready_percent = 60;
-    data_ready_percent = 60;
-    result_ready_percent = 60;
-    offer_percent = 70;
+    all_ready(1'b0);
     for (int j = 0; j < 60; j++) begin
-      int log2n;
-      log2n = ($urandom_range(9) == 0) ? $urandom_range(10, 12) : $urandom_range(7, 9);
-      new_job(log2n, data_e'($urandom_range(5)), ppl_mode_e'($urandom_range(2)), 1'($urandom_range(1
-              )), $urandom_range(4) != 0);
+      size_t size;
+      size = sizes[$urandom_range(sizes.size()-1)];
+      if (size.n > 1024 && $urandom_range(3) != 0) begin
+        size = sizes[$urandom_range(8)];
+      end
+      new_job(size.n, data_e'($urandom_range(5)), ppl_mode_e'($urandom_range(2)), 1'($urandom_range(
+              1)), $urandom_range(4) != 0);
     end
     wait_drained();
     scenario("random jobs", start);
 
     // reset in mid-drain, a job offered in the first cycle after it
     start = errors;
-    new_job(11, DataRandom, ModeDynamic, 1'b1, 1'b1);
+    new_job(2048, DataRandom, ModeDynamic, 1'b1, 1'b1);
     repeat (300) @(negedge clk_i);
     reset_cycles  = 3;
     reset_request = 1'b1;
     offer_percent = 100;
     wait (!rst_ni);
-    new_job(7, DataRandom, ModeDynamic, 1'b0, 1'b1);
-    new_job(8, DataInverseCorner, ModeDynamic, 1'b1, 1'b1);
+    new_job(128, DataRandom, ModeDynamic, 1'b0, 1'b1);
+    new_job(12, DataInverseCorner, ModeDynamic, 1'b1, 1'b1);
     wait (rst_ni);
     #1;
     if (!computed_valid) begin

@@ -1,0 +1,306 @@
+module ppl_drain_index
+  import ppl_pkg::*;
+#(
+    localparam int unsigned BeatWidth = IndexWidth - $clog2(BeatSamples)
+) (
+    input  logic                                         clk_i,
+    // the assertions sample the reset synchronously in disable iff, which is simulation only
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                         start_i,
+    // sizes, digit counts, places and the 2-group radix are read, the pass list is not
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ppl_plan_t                                    plan_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [  BeatWidth-1:0]                  last_beat_i,
+    output logic                                         valid_o,
+    input  logic                                         ready_i,
+    output logic      [BeatSamples-1:0][  BankWidth-1:0] bank_o,
+    output logic      [BeatSamples-1:0][OffsetWidth-1:0] offset_o
+);
+
+  localparam int unsigned Terms = 1 + MaxDigits3 + MaxDigits5;
+  localparam int unsigned Levels = $clog2(Terms);
+  localparam int unsigned QueueDepth = 8;
+  localparam int unsigned CreditWidth = $clog2(QueueDepth + 1);
+
+  typedef logic [MaxDigits3-1:0][Digit3Width-1:0] digits3_t;
+  typedef logic [MaxDigits5-1:0][Digit5Width-1:0] digits5_t;
+
+  typedef struct packed {
+    logic [BeatSamples-1:0][BankWidth-1:0]   bank;
+    logic [BeatSamples-1:0][OffsetWidth-1:0] offset;
+  } beat_t;
+
+  // terms left after each level of the adder tree
+  function automatic int unsigned terms_at(int unsigned level);
+    int unsigned count = Terms;
+    for (int unsigned step = 0; step < level; step++) begin
+      count = (count + 1) / 2;
+    end
+    return count;
+  endfunction
+
+  // k mod 3^p3 stepped by four, which is 11 in base 3
+  function automatic digits3_t step3(digits3_t value, logic [2:0] count);
+    digits3_t result;
+    logic carry;
+    logic [Digit3Width:0] sum;
+    carry = 1'b0;
+    for (int unsigned position = 0; position < MaxDigits3; position++) begin
+      sum = (Digit3Width + 1)'(value[position]) + (Digit3Width + 1)'(position < 2) +
+          (Digit3Width + 1)'(carry);
+      carry = sum >= 3;
+      if (carry) begin
+        sum = sum - 3;
+      end
+      result[position] = (position < 32'(count)) ? sum[Digit3Width-1:0] : '0;
+    end
+    return result;
+  endfunction
+
+  // k mod 5^p5 stepped by four
+  function automatic digits5_t step5(digits5_t value, logic [1:0] count);
+    digits5_t result;
+    logic carry;
+    logic [Digit5Width:0] sum;
+    carry = 1'b0;
+    for (int unsigned position = 0; position < MaxDigits5; position++) begin
+      sum = (Digit5Width + 1)'(value[position]) + (Digit5Width + 1)'(position == 0 ? 4 : 0) +
+          (Digit5Width + 1)'(carry);
+      carry = sum >= 5;
+      if (carry) begin
+        sum = sum - 5;
+      end
+      result[position] = (position < 32'(count)) ? sum[Digit5Width-1:0] : '0;
+    end
+    return result;
+  endfunction
+
+  // beat counter and credits of the output queue
+  logic                   active_q;
+  logic [  BeatWidth-1:0] beat_q;
+  logic [CreditWidth-1:0] credit_q;
+  logic                   launch;
+  logic                   pop;
+
+  assign launch = active_q && (credit_q != '0);
+  assign pop = valid_o && ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      beat_q   <= '0;
+    end else if (start_i) begin
+      active_q <= 1'b1;
+      beat_q   <= '0;
+    end else if (launch) begin
+      beat_q <= beat_q + 1'b1;
+      if (beat_q == last_beat_i) begin
+        active_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= CreditWidth'(QueueDepth);
+    end else if (launch && !pop) begin
+      credit_q <= credit_q - 1'b1;
+    end else if (pop && !launch) begin
+      credit_q <= credit_q + 1'b1;
+    end
+  end
+
+  // digit counters, lane j holds k = 4m + j
+  logic     [ IndexWidth-1:0]                 low_mask;
+  logic     [ IndexWidth-1:0]                 base_q;
+  digits3_t [BeatSamples-1:0]                 digit3_q;
+  digits5_t [BeatSamples-1:0]                 digit5_q;
+  logic     [ MaxDigits5-1:0][IndexWidth-1:0] triple5_q;
+
+  always_comb begin
+    for (int unsigned position = 0; position < IndexWidth; position++) begin
+      low_mask[position] = position < 32'(plan_i.n2_log2);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      base_q <= '0;
+      for (int unsigned digit = 0; digit < MaxDigits5; digit++) begin
+        triple5_q[digit] <= (plan_i.place5[digit] << 1) + plan_i.place5[digit];
+      end
+    end else if (launch) begin
+      base_q <= (base_q + IndexWidth'(BeatSamples)) & low_mask;
+    end
+  end
+
+  for (genvar lane = 0; lane < BeatSamples; lane++) begin : g_counter
+    digits3_t first3;
+    digits5_t first5;
+
+    always_comb begin
+      first3 = '0;
+      first5 = '0;
+      for (int unsigned digit = 0; digit < 2; digit++) begin
+        if (digit < 32'(plan_i.p3)) begin
+          first3[digit] = Digit3Width'((digit == 0) ? lane % 3 : lane / 3);
+        end
+      end
+      if (plan_i.p5 != '0) begin
+        first5[0] = Digit5Width'(lane);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (start_i) begin
+        digit3_q[lane] <= first3;
+        digit5_q[lane] <= first5;
+      end else if (launch) begin
+        digit3_q[lane] <= step3(digit3_q[lane], plan_i.p3);
+        digit5_q[lane] <= step5(digit5_q[lane], plan_i.p5);
+      end
+    end
+  end
+
+  // adder tree valids
+  logic [Levels-1:0] stage_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= '0;
+    end else begin
+      stage_valid_q <= {stage_valid_q[Levels-2:0], launch};
+    end
+  end
+
+  // storage index and odd digit sum of each lane
+  logic [BeatSamples-1:0][IndexWidth-1:0] index;
+  logic [BeatSamples-1:0][ BankWidth-1:0] odd_sum;
+
+  for (genvar lane = 0; lane < BeatSamples; lane++) begin : g_lane
+    logic [IndexWidth-1:0] index_term[Terms];
+    logic [ BankWidth-1:0] digit_term[Terms];
+
+    // place terms, a digit selects zero or a multiple of its place
+    always_comb begin
+      index_term[0] = base_q | IndexWidth'(lane);
+      digit_term[0] = '0;
+      for (int unsigned digit = 0; digit < MaxDigits3; digit++) begin
+        unique case (digit3_q[lane][digit])
+          2'd1: index_term[1+digit] = plan_i.place3[digit];
+          2'd2: index_term[1+digit] = plan_i.place3[digit] << 1;
+          default: index_term[1+digit] = '0;
+        endcase
+        digit_term[1+digit] = BankWidth'(digit3_q[lane][digit]);
+      end
+      for (int unsigned digit = 0; digit < MaxDigits5; digit++) begin
+        unique case (digit5_q[lane][digit])
+          3'd1: index_term[1+MaxDigits3+digit] = plan_i.place5[digit];
+          3'd2: index_term[1+MaxDigits3+digit] = plan_i.place5[digit] << 1;
+          3'd3: index_term[1+MaxDigits3+digit] = triple5_q[digit];
+          3'd4: index_term[1+MaxDigits3+digit] = plan_i.place5[digit] << 2;
+          default: index_term[1+MaxDigits3+digit] = '0;
+        endcase
+        digit_term[1+MaxDigits3+digit] = BankWidth'(digit5_q[lane][digit]);
+      end
+    end
+
+    // one add a stage, the odd term of a level passes through
+    for (genvar level = 0; level < Levels; level++) begin : g_level
+      localparam int unsigned Inputs = terms_at(level);
+      localparam int unsigned Outputs = terms_at(level + 1);
+
+      logic [IndexWidth-1:0] index_in[ Inputs];
+      logic [ BankWidth-1:0] digit_in[ Inputs];
+      logic [IndexWidth-1:0] index_q [Outputs];
+      logic [ BankWidth-1:0] digit_q [Outputs];
+
+      for (genvar term = 0; term < Inputs; term++) begin : g_input
+        if (level == 0) begin : g_leaf
+          assign index_in[term] = index_term[term];
+          assign digit_in[term] = digit_term[term];
+        end else begin : g_inner
+          assign index_in[term] = g_level[level-1].index_q[term];
+          assign digit_in[term] = g_level[level-1].digit_q[term];
+        end
+      end
+
+      for (genvar term = 0; term < Outputs; term++) begin : g_node
+        always_ff @(posedge clk_i) begin
+          if ((level == 0) ? launch : stage_valid_q[level-1]) begin
+            if (2 * term + 1 < Inputs) begin
+              index_q[term] <= index_in[2*term] + index_in[2*term+1];
+              digit_q[term] <= digit_in[2*term] + digit_in[2*term+1];
+            end else begin
+              index_q[term] <= index_in[2*term];
+              digit_q[term] <= digit_in[2*term];
+            end
+          end
+        end
+      end
+    end
+
+    assign index[lane]   = g_level[Levels-1].index_q[0];
+    assign odd_sum[lane] = g_level[Levels-1].digit_q[0];
+  end
+
+  // bank and offset into the queue
+  beat_t queue_in;
+  beat_t queue_out;
+  // the fill level and ready are read by the assertions only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic queue_ready;
+  logic [CreditWidth-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar lane = 0; lane < BeatSamples; lane++) begin : g_map
+    ppl_bank_map u_bank_map (
+        .plan_i   (plan_i),
+        .index_i  (index[lane]),
+        .odd_sum_i(odd_sum[lane]),
+        .bank_o   (queue_in.bank[lane]),
+        .offset_o (queue_in.offset[lane])
+    );
+  end
+
+  ppl_fifo #(
+      .T    (beat_t),
+      .Depth(QueueDepth)
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(1'b0),
+      .valid_i(stage_valid_q[Levels-1]),
+      .ready_o(queue_ready),
+      .data_i (queue_in),
+      .valid_o(valid_o),
+      .ready_i(ready_i),
+      .data_o (queue_out),
+      .count_o(queue_count)
+  );
+
+  assign bank_o   = queue_out.bank;
+  assign offset_o = queue_out.offset;
+
+`ifndef SYNTHESIS
+  if (terms_at(Levels) != 1) begin : g_bad_tree
+    $error("ppl_drain_index adder tree does not end on one term");
+  end
+
+  a_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_valid_q[Levels-1] |-> queue_ready);
+  a_credit_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditWidth'(QueueDepth));
+  a_credits_cover_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(credit_q) + 32'(queue_count) + 32'($countones(
+      stage_valid_q
+  )) == QueueDepth);
+  a_start_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !active_q);
+`endif
+
+endmodule
