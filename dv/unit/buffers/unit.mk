@@ -9,7 +9,7 @@ BUFFERS_BUILD := build/buffers
 BUFFERS_SEED ?= 7
 
 # the generated C++ is compiled without optimisation, which halves the build and costs little run time
-BUFFERS_VERILATOR := verilator --binary --timing --assert -Wno-fatal -j 0 --x-assign unique \
+BUFFERS_VERILATOR := verilator --binary --timing --assert -Wno-fatal -j 4 --x-assign unique \
 	--x-initial unique -Irtl -I$(BUFFERS_DIR) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
 	-MAKEFLAGS OPT_GLOBAL=-O0
 BUFFERS_RUN_FLAGS := +verilator+seed+$(BUFFERS_SEED) +verilator+rand+reset+2
