@@ -77,7 +77,7 @@ module tb_ppl_job_queue;
     src_last = longint'(d.src_addr) + 4 * ((n - 1) * d.src_stride + 1) - 1;
     dst_last = longint'(d.dst_addr) + 4 * ((n - 1) * d.dst_stride + 1) - 1;
     if (src_last >= AddrLimit || dst_last >= AddrLimit) return ErrAddress;
-    if (d.p3 != 0 || d.mode != ModeDynamic || d.src_stride != 1 || d.dst_stride != 1 || d.fence)
+    if (d.mode != ModeDynamic || d.src_stride != 1 || d.dst_stride != 1 || d.fence)
       return ErrNotSupported;
     return ErrNone;
   endfunction
