@@ -1,9 +1,11 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/draw.sh <count> <seed>, run from the repository root
+# usage: dv/mutants/draw.sh <count> <seed> [file ...], run from the repository root
+# Without files the draw covers every RTL source. A later draw for new logic names its files.
 set -euo pipefail
 
 count=$1
 seed=$2
+shift 2
 table=dv/mutants/mutants.tsv
 here=$(dirname "$0")
 tab=$'\t'
@@ -24,10 +26,10 @@ classify() {
   case $(basename "$1" .sv) in
     ppl_regs | ppl_job_queue* | ppl_completion* | ppl_fifo) echo "control front test-front" ;;
     ppl_dma*) echo "control dma test-dma" ;;
-    ppl_plan | ppl_addr_gen) echo "control addr test-addr" ;;
+    ppl_plan | ppl_plan_pkg | ppl_addr_gen) echo "control addr test-addr" ;;
     ppl_bank_map | ppl_digit_reverse) echo "datapath addr test-addr" ;;
     ppl_buffer_pool_bank | ppl_sram_sp | ppl_drain_convert | ppl_drain_peak) echo "datapath buffers test-buffers" ;;
-    ppl_buffer_pool | ppl_load* | ppl_drain) echo "control buffers test-buffers" ;;
+    ppl_buffer_pool | ppl_load* | ppl_drain | ppl_drain_index | ppl_drain_window) echo "control buffers test-buffers" ;;
     # the output shift is built only by the drain test and the range only by the compute test
     ppl_bfp_out_shift) echo "datapath buffers test-buffers" ;;
     ppl_bfp_range) echo "datapath compute test-compute" ;;
@@ -37,7 +39,12 @@ classify() {
 }
 
 # candidate sites, leaving out lines already in the table
-sources=$(ls rtl/*.sv | grep -v -e ppl_pkg.sv -e ppl_twiddle_rom_pkg.sv -e ppl_fft_top.sv)
+if (($#)); then
+  sources="$*"
+else
+  sources=$(ls rtl/*.sv | grep -v -e ppl_pkg.sv -e ppl_twiddle_rom_pkg.sv -e ppl_size_rom_pkg.sv \
+    -e ppl_fft_top.sv)
+fi
 python3 "$here/mutate.py" sites $sources > "$work/sites"
 if [ -f "$table" ]; then
   awk -F '\t' '$1 != "id" { print $4 "\t" $5 }' "$table" | sort -u > "$work/used"
