@@ -15,13 +15,13 @@ The plan was reviewed before design work began by reviewers who had only the req
    * - 1
      - With every digit weighted 1 in the bank sum, the radix-4 butterflies of a 12-point job take banks {t..t+3} for t = 0, 1, 2, so no two can be issued together, and 36-, 108- and 324-point passes collide the same way.
      - high
-     - Digit weights come from the plan: 1 for a radix-8 digit, 2 for radix 4 and 4 for radix 2, so the first pass of 128, 256, 1,024 and 2,048 points issues two radix-4 or four radix-2 butterflies on eight distinct banks. Radix-3 and radix-5 weights are not built yet.
-     - ``make test-addr`` checks every pass of every power-of-two size exhaustively. The precoding sizes and the SymbiYosys proof are not built yet.
+     - The first 2-group digit weighs 8 / r_0 and every other digit 1, with the odd digits' sum supplied by the index counters. The first pass reads aligned octets, which the bijection makes conflict-free, and a radix-3 pass pairs two butterflies that differ in the top bit of d_0, which weighs 4. The microarchitecture's section on banks gives the argument for every pass type.
+     - ``make test-addr`` checks every pass of all 59 sizes exhaustively (distinct banks, each index read and written once, legs, twiddles, cycle count). ``make formal`` proves bijection and conflict freedom for the sizes up to 120 points.
    * - 2
      - A load or drain that takes only the longest in-order run of distinct banks moves 2.25 words a cycle at 128 and 1,024 points and 2.1 at 2,916 points, below the four words of a beat.
      - medium
-     - For powers of two the four samples of a beat always differ in their last radix-8 digit, so the load and drain run in natural order at four words a cycle. The 16-word load window and the drain reorder window are needed only by precoding sizes and are not built yet.
-     - ``make test-addr`` checks the banks of every load and drain beat of every power-of-two size.
+     - The load writes from a window of 20 beats the oldest waiting word of every bank each cycle. The drain reads the oldest unread position of every bank from a 64-position window and restores the order in that window.
+     - ``make test-buffers-load`` offers a beat every cycle for all 59 sizes and checks that the data ready never drops. ``make test-buffers-drain`` measures every size with W always ready: no idle cycle for powers of two, at most 3 per job for 2^a * 3^b and at most 11 per job with a factor of 5, which the README lists as a known issue.
    * - 3
      - With one context per stage a 12-point load holds its stage for about 104 cycles of read latency, so jobs complete at most one per 104 cycles, and compute cannot overlap one job's tail with the next job's head.
      - high

@@ -389,7 +389,31 @@ Every AXI4 transfer of the block has these attributes.
 
 At most eight read bursts are outstanding from AR acceptance to the last R beat, and at most eight write bursts from AW acceptance to B. W beats of a burst are not presented before that burst's AW has been presented, and bursts' W beats follow AW order. ``RREADY`` and ``BREADY`` can be low at any time. ``WSTRB`` is set only on the bytes of the job's own samples or record.
 
-Reads carry descriptor fetches and loads. A load at stride 1 reads N/4 beats from ``SRC`` in increasing address order, split at 256-byte boundaries. Writes carry outputs and completion records. An output at stride 1 writes N/4 beats to ``DST`` in increasing address order with every strobe set, split the same way. A record is one beat with every strobe set.
+Reads carry descriptor fetches and loads, and writes carry outputs and completion records. A record is one beat with every strobe set. A load reads its samples in increasing address order, and an output writes them the same way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stride S
+     - beats of a load or an output
+     - bursts
+     - samples per beat
+   * - 1
+     - N/4 beats from the base address
+     - up to 16 beats, split at 256-byte boundaries
+     - 4
+   * - 2 to 4
+     - every beat from the one holding sample 0 to the one holding sample N-1, ceil(((N-1) * S + 1) / 4) beats
+     - up to 16 beats, split at 256-byte boundaries
+     - 4 / S on average
+   * - 5 to 65,535
+     - one beat per sample
+     - one single-beat burst (``ARLEN`` or ``AWLEN`` 0) per sample
+     - 1
+
+An output sets ``WSTRB`` only on the bytes of its own samples, so the words between samples are never written, and no write beat has all its strobes clear. At strides of 5 or more each sample costs a whole burst, so the eight outstanding bursts of each direction limit such a load or output to eight samples per memory round trip.
+
+A job with ``FENCE`` set presents no read of its input on AR until the write response of every earlier job's completion record has been accepted. A fenced job that fails a descriptor check, or that follows only completed jobs, is not delayed.
 
 Jobs are independent. A job's load can run before an earlier job's output has been written, and the engine gives no ordering between one job's output and a later job's input unless the later job sets ``FENCE``.
 
@@ -625,9 +649,9 @@ Errors
    * - a failed descriptor check
      - no buffer and no transfer, record with the check's code in the job's turn
    * - R error on a descriptor fetch
-     - the descriptors with an error beat complete with ``FETCH``, the others of that burst run normally
+     - the descriptors with an error beat complete with ``FETCH`` and ``TAG`` 0, because their contents are unknown, and the others of that burst run normally
    * - R error during a load
-     - no further read bursts are issued for the job, read bursts already issued are received and dropped, nothing is written to ``DST``, record with ``LOAD``
+     - no read burst of the job is presented on AR for the first time later than two cycles after the error beat is accepted, read bursts already issued are received and dropped, nothing is written to ``DST``, record with ``LOAD``
    * - B error on an output burst
      - the remaining bursts are still written, record with ``DRAIN`` and valid ``EXPONENT``, ``PEAK`` and ``SAT_COUNT``
    * - B error on a completion record

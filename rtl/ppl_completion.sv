@@ -199,6 +199,7 @@ module ppl_completion
     if (start) begin
       req_q.addr <= cfg_i.cring_base + (AddrWidth'(slot) << RecordBytesLog2);
       req_q.beats <= DmaBeatsWidth'(1);
+      req_q.stride <= StrideWidth'(1);
       req_q.tag <= '0;
 
       record_q <= '0;

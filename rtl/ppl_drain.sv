@@ -250,9 +250,10 @@ module ppl_drain
   assign wr_req_valid_o = request_pending_q;
 
   always_comb begin
-    wr_req_o.addr  = job_q.job.dst_addr;
+    wr_req_o.addr = job_q.job.dst_addr;
     wr_req_o.beats = beats;
-    wr_req_o.tag   = DmaTagWidth'(job_q.job.seq);
+    wr_req_o.stride = job_q.job.dst_stride;
+    wr_req_o.tag = DmaTagWidth'(job_q.job.seq);
   end
 
   // storage index of every output position

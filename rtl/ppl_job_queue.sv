@@ -216,9 +216,10 @@ module ppl_job_queue
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      rd_req_q.addr  <= fetch_addr_q;
+      rd_req_q.addr <= fetch_addr_q;
       rd_req_q.beats <= DmaBeatsWidth'(count_q) << 1;
-      rd_req_q.tag   <= '0;
+      rd_req_q.stride <= StrideWidth'(1);
+      rd_req_q.tag <= '0;
     end
   end
 

@@ -120,9 +120,10 @@ module ppl_load
   assign request_fire = rd_req_valid_o && rd_req_ready_i;
 
   always_comb begin
-    rd_req_o.addr  = ctx_job_q[issue_q].job.src_addr;
+    rd_req_o.addr = ctx_job_q[issue_q].job.src_addr;
     rd_req_o.beats = DmaBeatsWidth'(ctx_job_q[issue_q].plan.size >> LaneShift);
-    rd_req_o.tag   = DmaTagWidth'(issue_q);
+    rd_req_o.stride = ctx_job_q[issue_q].job.src_stride;
+    rd_req_o.tag = DmaTagWidth'(issue_q);
   end
 
   // read data

@@ -307,9 +307,11 @@ package ppl_pkg;
   } ppl_result_t;
 
   // dma client side
+  // beats counts client beats of four samples, which the DMA gathers or scatters at the stride
   typedef struct packed {
     logic [AddrWidth-1:0] addr;
     logic [DmaBeatsWidth-1:0] beats;
+    logic [StrideWidth-1:0] stride;
     logic [DmaTagWidth-1:0] tag;
   } ppl_dma_req_t;
 
