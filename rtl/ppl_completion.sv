@@ -44,14 +44,17 @@ module ppl_completion
     output logic                      cpl_done_o,
     output logic                      cpl_error_o,
     output logic [RingIndexWidth-1:0] cpl_error_index_o,
-    output logic                      busy_o
+    output logic                      busy_o,
+
+    // seq of the oldest job whose record still owes its write response
+    output logic [SeqWidth-1:0] owed_seq_o
 );
 
   localparam int unsigned TokenDepth = Cfg.token_depth;
   localparam int unsigned ResultDepth = Cfg.cpl_depth;
   // one done per result in the queue, one for the result the drain holds and one spare
   localparam int unsigned DoneDepth = Cfg.cpl_depth + 2;
-  localparam int unsigned MaxInflight = 4;
+  localparam int unsigned MaxInflight = Cfg.max_writes;
   localparam int unsigned InflightWidth = $clog2(MaxInflight + 1);
   localparam int unsigned RecordBytesLog2 = 4;
 
@@ -135,6 +138,8 @@ module ppl_completion
   index_t                           ring_mask;
   index_t                           occupancy;
   logic                             ring_full;
+  logic                             req_free;
+  logic                             data_free;
   logic                             token_pick;
   logic                             result_pick;
   logic                             start;
@@ -152,7 +157,9 @@ module ppl_completion
 
   assign token_pick = token_valid && (token_head.seq == next_seq_q);
   assign result_pick = result_valid && done_valid && (result_head.seq == next_seq_q);
-  assign start = (token_pick || result_pick) && !ring_full && !req_valid_q && !data_valid_q &&
+  assign req_free = !req_valid_q || wr_req_ready_i;
+  assign data_free = !data_valid_q || wr_data_ready_i;
+  assign start = (token_pick || result_pick) && !ring_full && req_free && data_free &&
       (inflight_q != InflightWidth'(MaxInflight));
   assign token_pop = start && token_pick;
   assign result_pop = start && result_pick;
@@ -223,9 +230,10 @@ module ppl_completion
   assign wr_data_o.last = 1'b1;
 
   // record write responses, which return in order
-  logic   cpl_done_q;
-  logic   cpl_error_q;
+  logic cpl_done_q;
+  logic cpl_error_q;
   index_t cpl_error_index_q;
+  logic [SeqWidth-1:0] owed_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -234,6 +242,7 @@ module ppl_completion
       cpl_done_q        <= 1'b0;
       cpl_error_q       <= 1'b0;
       cpl_error_index_q <= '0;
+      owed_seq_q        <= '0;
     end else begin
       cpl_done_q  <= done_valid_i;
       cpl_error_q <= done_valid_i && done_i.error;
@@ -241,6 +250,7 @@ module ppl_completion
       if (done_valid_i) begin
         prod_q <= prod_q + 1'b1;
         cpl_error_index_q <= prod_q;
+        owed_seq_q <= owed_seq_q + 1'b1;
       end
 
       inflight_q <= inflight_q + InflightWidth'(start) - InflightWidth'(done_valid_i);
@@ -255,6 +265,7 @@ module ppl_completion
   assign cpl_done_o = cpl_done_q;
   assign cpl_error_o = cpl_error_q;
   assign cpl_error_index_o = cpl_error_index_q;
+  assign owed_seq_o = owed_seq_q;
   assign busy_o = token_valid || result_valid || done_valid || (inflight_q != '0);
 
 `ifndef SYNTHESIS
@@ -306,6 +317,11 @@ module ppl_completion
   a_ring_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start |-> (write_index_q - cfg_i.cring_cons) < (index_t'(1) << cfg_i.cring_log2));
+
+  // records leave in seq order, so the owed seq trails the next one by the records in flight
+  a_owed_seq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      SeqWidth'(next_seq_q - owed_seq_q) == SeqWidth'(inflight_q));
 
   a_clear_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_i.cring_clear |-> inflight_q == '0);

@@ -98,6 +98,7 @@ module ppl_fft_top
   logic                                  cpl_done;
   logic                                  cpl_error;
   logic             [RingIndexWidth-1:0] cpl_error_index;
+  logic             [      SeqWidth-1:0] owed_seq;
   logic                                  busy;
 
   assign busy = queue_busy | planned_valid | load_busy | compute_busy | drain_busy | completion_busy;
@@ -167,6 +168,7 @@ module ppl_fft_top
       .planned_valid_i(planned_valid),
       .planned_ready_o(planned_ready),
       .planned_i(planned),
+      .owed_seq_i(owed_seq),
       .rd_req_valid_o(rd_req_valid[ReadLoad]),
       .rd_req_ready_i(rd_req_ready[ReadLoad]),
       .rd_req_o(rd_req[ReadLoad]),
@@ -259,7 +261,8 @@ module ppl_fft_top
       .cpl_done_o(cpl_done),
       .cpl_error_o(cpl_error),
       .cpl_error_index_o(cpl_error_index),
-      .busy_o(completion_busy)
+      .busy_o(completion_busy),
+      .owed_seq_o(owed_seq)
   );
 
   ppl_buffer_pool #(

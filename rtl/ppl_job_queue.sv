@@ -33,6 +33,7 @@ module ppl_job_queue
 );
 
   localparam int unsigned MaxFetch = 8;
+  localparam int unsigned MaxOutstanding = 2;
   localparam int unsigned Depth = Cfg.desc_prefetch;
   localparam int unsigned CreditWidth = $clog2(Depth + 1);
   localparam int unsigned FetchWidth = $clog2(MaxFetch + 1);
@@ -41,45 +42,46 @@ module ppl_job_queue
   localparam int unsigned SettleCycles = 2;
   localparam int unsigned HalfFetch = (Depth < MaxFetch ? Depth : MaxFetch) / 2;
 
-  typedef enum logic [1:0] {
-    FetchIdle,
-    FetchRequest,
-    FetchWait
-  } fetch_state_e;
-
   typedef logic [RingIndexWidth-1:0] index_t;
   typedef logic [FetchWidth-1:0] fetch_count_t;
   typedef logic [CreditWidth-1:0] credit_t;
 
-  fetch_state_e                 state_q;
-  index_t                       fetch_q;
-  index_t                       cons_q;
-  logic         [ SeqWidth-1:0] seq_q;
-  credit_t                      credit_q;
-  fetch_count_t                 expected_q;
-  fetch_count_t                 arrived_q;
-  logic         [          1:0] settle_q;
-  logic                         data_ready_q;
-  logic                         rd_req_valid_q;
-  ppl_dma_req_t                 rd_req_q;
+  // fetches in issue order, entry 0 is the one receiving data
+  typedef struct packed {
+    logic valid;
+    logic discard;
+    fetch_count_t count;
+  } fetch_t;
+
+  fetch_t       [MaxOutstanding-1:0] fetch_list_q;
+  index_t                            fetch_q;
+  index_t                            cons_q;
+  logic         [      SeqWidth-1:0] seq_q;
+  credit_t                           credit_q;
+  fetch_count_t                      arrived_q;
+  logic         [               1:0] settle_q;
+  logic                              data_ready_q;
+  logic                              rd_req_valid_q;
+  ppl_dma_req_t                      rd_req_q;
 
   // fetch decision, two registered steps
-  index_t                       ring_mask;
-  index_t                       slot;
-  logic         [SlotWidth-1:0] ring_size;
-  index_t                       avail_q;
-  logic         [SlotWidth-1:0] to_end_q;
-  logic         [AddrWidth-1:0] addr_q;
-  fetch_count_t                 count_q;
-  fetch_count_t                 target_q;
-  logic         [AddrWidth-1:0] fetch_addr_q;
-  fetch_count_t                 avail_clamped;
-  fetch_count_t                 to_end_clamped;
-  fetch_count_t                 credit_clamped;
-  fetch_count_t                 count_next;
-  fetch_count_t                 target_next;
-  logic                         check_busy;
-  logic                         issue;
+  index_t                            ring_mask;
+  index_t                            slot;
+  logic         [     SlotWidth-1:0] ring_size;
+  index_t                            avail_q;
+  logic         [     SlotWidth-1:0] to_end_q;
+  logic         [     AddrWidth-1:0] addr_q;
+  fetch_count_t                      count_q;
+  fetch_count_t                      target_q;
+  logic         [     AddrWidth-1:0] fetch_addr_q;
+  fetch_count_t                      avail_clamped;
+  fetch_count_t                      to_end_clamped;
+  fetch_count_t                      credit_clamped;
+  fetch_count_t                      count_next;
+  fetch_count_t                      target_next;
+  logic                              check_busy;
+  logic                              list_room;
+  logic                              issue;
 
   assign ring_mask = ~({RingIndexWidth{1'b1}} << cfg_i.dring_log2);
   assign slot = fetch_q & ring_mask;
@@ -112,30 +114,41 @@ module ppl_job_queue
     fetch_addr_q <= addr_q;
   end
 
-  // count_q lags fetch_q by two cycles, so a decision waits for it to settle after
-  // every fetch and while disabled; a late DRING_PROD or credit only makes it smaller.
-  // A fetch cut down by credits waits for the checks to empty and for half the queue,
-  // which keeps bursts long without starving a slow consumer.
-  assign issue = (state_q == FetchIdle) && cfg_i.enable && (settle_q == '0) && (count_q != '0) &&
-      ((count_q == target_q) || ((count_q >= fetch_count_t'(HalfFetch)) && !check_busy));
-
   // beat assembly
   logic                         beat_take;
   logic                         beat_phase_q;
   logic         [DataWidth-1:0] low_beat_q;
   logic                         low_error_q;
+  logic                         head_discard;
   logic                         desc_done;
   logic                         fetch_end;
+  logic                         short_end;
   fetch_count_t                 arrived_next;
   fetch_count_t                 missing;
   logic                         job_pop;
 
   assign beat_take = rd_data_valid_i && rd_data_ready_o;
-  assign desc_done = beat_take && beat_phase_q;
+  assign head_discard = fetch_list_q[0].discard;
+  assign desc_done = beat_take && beat_phase_q && !head_discard;
   assign fetch_end = beat_take && rd_data_i.last;
   assign arrived_next = arrived_q + fetch_count_t'(desc_done);
-  assign missing = expected_q - arrived_next;
+  assign missing = fetch_list_q[0].count - arrived_next;
   assign job_pop = job_valid_o && job_ready_i;
+
+  // A fetch cut short by a read error leaves its tail unread. The fetch index falls back to the
+  // consumer index, and a fetch issued behind it is read and dropped because its slots now
+  // follow the refetched tail.
+  assign short_end = fetch_end && !head_discard && (missing != '0);
+
+  // count_q lags fetch_q and credit_q by two cycles, so a decision waits for it to settle after
+  // every change of fetch_q and while disabled. A late DRING_PROD or credit only makes it smaller.
+  // A fetch cut down by credits waits for the checks to empty and for half the queue, which keeps
+  // bursts long without starving a slow consumer. No fetch is issued in the cycle a fetch ends,
+  // so a short end drops exactly the fetches issued before it.
+  assign list_room = !fetch_list_q[MaxOutstanding-1].valid;
+  assign issue = !rd_req_valid_q && list_room && !fetch_end && cfg_i.enable && (settle_q == '0) &&
+      (count_q != '0) &&
+      ((count_q == target_q) || ((count_q >= fetch_count_t'(HalfFetch)) && !check_busy));
 
   always_ff @(posedge clk_i) begin
     if (beat_take && !beat_phase_q) begin
@@ -144,15 +157,33 @@ module ppl_job_queue
     end
   end
 
+  // fetch list
+  fetch_t [MaxOutstanding-1:0] list_popped;
+  fetch_t                      list_entry;
+
+  always_comb begin
+    list_popped = fetch_list_q;
+    if (fetch_end) begin
+      for (int k = 0; k < MaxOutstanding - 1; k++) list_popped[k] = fetch_list_q[k+1];
+      list_popped[MaxOutstanding-1] = '0;
+    end
+    if (short_end) begin
+      for (int k = 0; k < MaxOutstanding; k++) list_popped[k].discard = list_popped[k].valid;
+    end
+
+    list_entry.valid   = 1'b1;
+    list_entry.discard = 1'b0;
+    list_entry.count   = count_q;
+  end
+
   // fetch control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q        <= FetchIdle;
+      fetch_list_q   <= '0;
       fetch_q        <= '0;
       cons_q         <= '0;
       seq_q          <= '0;
       credit_q       <= credit_t'(Depth);
-      expected_q     <= '0;
       arrived_q      <= '0;
       settle_q       <= 2'(SettleCycles);
       data_ready_q   <= 1'b0;
@@ -161,7 +192,7 @@ module ppl_job_queue
     end else begin
       data_ready_q <= 1'b1;
 
-      if (!cfg_i.enable || issue || fetch_end) begin
+      if (!cfg_i.enable || issue || short_end) begin
         settle_q <= 2'(SettleCycles);
       end else if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;
@@ -179,33 +210,26 @@ module ppl_job_queue
         beat_phase_q <= !beat_phase_q && !rd_data_i.last;
       end
 
-      unique case (state_q)
-        FetchIdle: begin
-          if (issue) begin
-            state_q        <= FetchRequest;
-            rd_req_valid_q <= 1'b1;
-            fetch_q        <= fetch_q + RingIndexWidth'(count_q);
-            expected_q     <= count_q;
-            arrived_q      <= '0;
-          end
-        end
-        FetchRequest: begin
-          if (rd_req_ready_i) begin
-            state_q        <= FetchWait;
-            rd_req_valid_q <= 1'b0;
-          end
-        end
-        FetchWait: begin
-          arrived_q <= arrived_next;
-          // a fetch cut short by a read error leaves its tail unread, so the
-          // fetch index falls back to the consumer index and fetches it again
-          if (fetch_end) begin
-            state_q <= FetchIdle;
-            fetch_q <= cons_q + RingIndexWidth'(desc_done);
-          end
-        end
-        default: state_q <= FetchIdle;
-      endcase
+      arrived_q <= fetch_end ? '0 : arrived_next;
+
+      fetch_list_q <= list_popped;
+      if (issue) begin
+        if (!list_popped[0].valid) fetch_list_q[0] <= list_entry;
+        else fetch_list_q[1] <= list_entry;
+      end
+
+      if (rd_req_valid_q && rd_req_ready_i) begin
+        rd_req_valid_q <= 1'b0;
+      end
+      if (issue) begin
+        rd_req_valid_q <= 1'b1;
+      end
+
+      if (short_end) begin
+        fetch_q <= cons_q + RingIndexWidth'(desc_done);
+      end else if (issue) begin
+        fetch_q <= fetch_q + RingIndexWidth'(count_q);
+      end
 
       if (cfg_i.dring_clear) begin
         fetch_q <= '0;
@@ -267,7 +291,7 @@ module ppl_job_queue
       .count_o(fifo_count)
   );
 
-  assign busy_o = (state_q != FetchIdle) || check_busy || job_valid_o;
+  assign busy_o = fetch_list_q[0].valid || check_busy || job_valid_o;
 
 `ifndef SYNTHESIS
   a_req_held :
@@ -292,14 +316,27 @@ module ppl_job_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       int'(credit_q) + int'(fifo_count) <= int'(Depth));
 
-  a_beats_only_when_waiting :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_take |-> state_q == FetchWait);
+  a_list_packed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_list_q[1].valid |-> fetch_list_q[0].valid);
+
+  a_request_listed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_req_valid_o |-> fetch_list_q[0].valid);
+
+  // the newest fetch may still be waiting on its request, so it cannot receive yet
+  a_beats_only_when_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_take |-> fetch_list_q[0].valid && !(rd_req_valid_o && !fetch_list_q[1].valid));
 
   a_whole_descriptors :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_end |-> beat_phase_q);
 
   a_own_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_take |-> rd_data_i.tag == '0);
+
+  a_arrivals_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_list_q[0].valid |-> arrived_q <= fetch_list_q[0].count);
 
   a_fetch_bounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -311,7 +348,7 @@ module ppl_job_queue
 
   a_clear_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      cfg_i.dring_clear |-> state_q == FetchIdle && !cfg_i.enable);
+      cfg_i.dring_clear |-> !fetch_list_q[0].valid && !cfg_i.enable);
 
   a_no_fetch_past_prod :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

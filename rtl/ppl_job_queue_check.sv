@@ -79,7 +79,6 @@ module ppl_job_queue_check
   logic                            s1_stride_bad_q;
   logic                            s1_align_bad_q;
   logic                            s1_high_bad_q;
-  logic                            s1_unsupported_q;
   logic     [                 3:0] s1_passes_q;
   logic     [   SpanSizeWidth-1:0] s1_n_minus_one_q;
   logic     [   NumPassShifts-1:0] s1_shift_used_q;
@@ -131,7 +130,8 @@ module ppl_job_queue_check
     if (valid_i) begin
       s1_job_q.seq <= seq_i;
       s1_job_q.desc_index <= desc_index_i;
-      s1_job_q.tag <= desc_i.tag;
+      // the contents of a descriptor with an error beat are unknown, so its tag is not kept
+      s1_job_q.tag <= fetch_error_i ? '0 : desc_i.tag;
       s1_job_q.p2 <= desc_i.p2;
       s1_job_q.p3 <= desc_i.p3;
       s1_job_q.p5 <= desc_i.p5;
@@ -153,9 +153,6 @@ module ppl_job_queue_check
       s1_align_bad_q <= (desc_i.src_addr[3:0] != '0) || (desc_i.dst_addr[3:0] != '0);
       s1_high_bad_q <= (desc_i.src_addr[63:AddrWidth] != '0) ||
           (desc_i.dst_addr[63:AddrWidth] != '0);
-      s1_unsupported_q <= (desc_i.mode != ModeDynamic) ||
-          (desc_i.src_stride != StrideWidth'(1)) || (desc_i.dst_stride != StrideWidth'(1)) ||
-          desc_i.fence;
       s1_passes_q <= p2_passes + 4'(desc_i.p3) + 4'(desc_i.p5);
       s1_n_minus_one_q <= odd_shifted | low_ones;
       s1_shift_used_q <= shift_used;
@@ -167,7 +164,6 @@ module ppl_job_queue_check
   ppl_job_t                     s2_job_q;
   ppl_err_e                     s2_error_q;
   logic                         s2_address_bad_q;
-  logic                         s2_unsupported_q;
   logic     [ PartialWidth-1:0] s2_src_low_q;
   logic     [ PartialWidth-1:0] s2_src_high_q;
   logic     [ PartialWidth-1:0] s2_dst_low_q;
@@ -203,7 +199,6 @@ module ppl_job_queue_check
       s2_job_q <= s1_job_q;
       s2_error_q <= s1_error;
       s2_address_bad_q <= s1_align_bad_q || s1_high_bad_q;
-      s2_unsupported_q <= s1_unsupported_q;
       s2_src_low_q <= s1_n_minus_one_q[HalfWidth-1:0] * s1_job_q.src_stride;
       s2_src_high_q <= s1_n_minus_one_q[SpanSizeWidth-1:HalfWidth] * s1_job_q.src_stride;
       s2_dst_low_q <= s1_n_minus_one_q[HalfWidth-1:0] * s1_job_q.dst_stride;
@@ -216,7 +211,6 @@ module ppl_job_queue_check
   ppl_job_t                 s3_job_q;
   ppl_err_e                 s3_error_q;
   logic                     s3_address_bad_q;
-  logic                     s3_unsupported_q;
   logic     [SpanWidth-1:0] s3_src_span_q;
   logic     [SpanWidth-1:0] s3_dst_span_q;
 
@@ -233,7 +227,6 @@ module ppl_job_queue_check
       s3_job_q <= s2_job_q;
       s3_error_q <= s2_error_q;
       s3_address_bad_q <= s2_address_bad_q;
-      s3_unsupported_q <= s2_unsupported_q;
       s3_src_span_q <= (SpanWidth'(s2_src_high_q) << HalfWidth) + SpanWidth'(s2_src_low_q);
       s3_dst_span_q <= (SpanWidth'(s2_dst_high_q) << HalfWidth) + SpanWidth'(s2_dst_low_q);
     end
@@ -257,7 +250,6 @@ module ppl_job_queue_check
   always_comb begin
     if (s3_error_q != ErrNone) final_error = s3_error_q;
     else if (s3_address_bad_q || span_bad) final_error = ErrAddress;
-    else if (s3_unsupported_q) final_error = ErrNotSupported;
     else final_error = ErrNone;
   end
 
@@ -287,13 +279,17 @@ module ppl_job_queue_check
   a_error_code_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_o |-> job_o.error inside {ErrNone, ErrSize, ErrMode, ErrSchedule, ErrStride,
-      ErrAddress, ErrFetch, ErrNotSupported});
+      ErrAddress, ErrFetch});
 
-  a_supported_mode :
+  a_legal_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_o && job_o.error == ErrNone |-> job_o.mode == ModeDynamic && !job_o.fence &&
-      job_o.src_stride == StrideWidth'(1) && job_o.dst_stride == StrideWidth'(1) &&
+      valid_o && job_o.error == ErrNone |-> job_o.mode != ModeReserved &&
+      job_o.src_stride != '0 && job_o.dst_stride != '0 &&
       job_o.src_addr[3:0] == '0 && job_o.dst_addr[3:0] == '0);
+
+  a_fetch_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o && job_o.error == ErrFetch |-> job_o.tag == '0);
 `endif
 
 endmodule

@@ -12,6 +12,9 @@ module ppl_load
     output logic         planned_ready_o,
     input  ppl_planned_t planned_i,
 
+    // seq of the oldest job whose completion record still owes its write response
+    input logic [SeqWidth-1:0] owed_seq_i,
+
     // sample reads
     output logic           rd_req_valid_o,
     input  logic           rd_req_ready_i,
@@ -59,6 +62,7 @@ module ppl_load
   logic         [  Contexts-1:0]                  ctx_dropping_q;
   logic         [  Contexts-1:0]                  ctx_loaded_q;
   logic         [  Contexts-1:0]                  ctx_failed_q;
+  logic         [  Contexts-1:0]                  ctx_fenced_q;
   logic         [  Contexts-1:0][  BeatWidth-1:0] ctx_beat_q;
   logic         [  Contexts-1:0][BufferWidth-1:0] ctx_buffer_q;
   logic         [  Contexts-1:0][  PeakWidth-1:0] ctx_peak_q;
@@ -114,7 +118,8 @@ module ppl_load
 
   assign issue_pending = ctx_valid_q[issue_q] && !ctx_issued_q[issue_q];
   assign skip = issue_pending && ctx_rejected_q[issue_q];
-  assign claim_valid_o = issue_pending && !ctx_rejected_q[issue_q] && !ctx_claimed_q[issue_q];
+  assign claim_valid_o = issue_pending && !ctx_rejected_q[issue_q] && !ctx_claimed_q[issue_q] &&
+      !ctx_fenced_q[issue_q];
   assign rd_req_valid_o = issue_pending && !ctx_rejected_q[issue_q] && ctx_claimed_q[issue_q];
   assign claim_fire = claim_valid_o && claim_ready_i;
   assign request_fire = rd_req_valid_o && rd_req_ready_i;
@@ -140,11 +145,28 @@ module ppl_load
     logic issue_here;
     logic beat_here;
     logic end_here;
+    logic owed_here;
 
     assign alloc_here = alloc && (tail_q == context_t'(c));
     assign issue_here = issue_q == context_t'(c);
     assign beat_here  = beat_fire && (beat_ctx == context_t'(c));
     assign end_here   = retire_end && (retire_ctx == context_t'(c));
+    assign owed_here  = ctx_job_q[c].job.seq != owed_seq_i;
+
+    // A fenced job holds its claim, and so its read, until every earlier record has its write
+    // response. The seq compare is exact because far fewer than 2^SeqWidth jobs are ever between
+    // the load and the completion ring. The flag is registered, so it lags by one cycle, which
+    // only holds a job longer.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ctx_fenced_q[c] <= 1'b0;
+      end else if (alloc_here) begin
+        ctx_fenced_q[c] <= planned_i.job.fence && (planned_i.job.error == ErrNone) &&
+            (planned_i.job.seq != owed_seq_i);
+      end else begin
+        ctx_fenced_q[c] <= ctx_fenced_q[c] && owed_here;
+      end
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -395,6 +417,9 @@ module ppl_load
   a_release_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       release_valid_o |-> ctx_claimed_q[retire_ctx] && !ctx_failed_q[retire_ctx]);
+  a_fence_respected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      claim_valid_o && ctx_job_q[issue_q].job.fence |-> ctx_job_q[issue_q].job.seq == owed_seq_i);
   a_reserved_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       reserved_q <= WindowCountWidth'(WindowRows));

@@ -290,7 +290,6 @@ package ppl_pkg;
     ppl_plan_t plan;
     logic [BufferWidth-1:0] buffer;
     logic signed [ExpWidth-1:0] exponent;
-    logic [PeakWidth-1:0] peak;
     ppl_range_t range;
     logic [SatWidth-1:0] sat_count;
   } ppl_computed_t;

@@ -1,10 +1,20 @@
 `timescale 1ns / 1ps
 
-module tb_load;
+module tb_load #(
+    parameter int LoadContexts = ppl_pkg::DefaultCfg.load_contexts
+);
 
   import ppl_pkg::*;
   import ppl_plan_pkg::*;
   import buffers_ref_pkg::*;
+
+  function automatic ppl_cfg_t load_cfg();
+    ppl_cfg_t cfg = DefaultCfg;
+    cfg.load_contexts = LoadContexts;
+    return cfg;
+  endfunction
+
+  localparam ppl_cfg_t LoadCfg = load_cfg();
 
   localparam int WatchdogCycles = 2000000;
   localparam int BurstBeats = 16;
@@ -14,6 +24,8 @@ module tb_load;
     size_t size;
     int n;
     bit inverse;
+    bit fence;
+    int stride;
     ppl_err_e error;
     int error_beat;
     int extra_bursts;
@@ -23,6 +35,9 @@ module tb_load;
     int words_written;
     bit released;
     bit presented;
+    longint accepted_at;
+    longint claimed_at;
+    longint opened_at;
   } job_t;
 
   typedef struct {
@@ -59,13 +74,17 @@ module tb_load;
   logic                             token_ready;
   ppl_result_t                      token;
   logic                             busy;
+  logic           [   SeqWidth-1:0] owed_seq;
 
-  ppl_load dut (
+  ppl_load #(
+      .Cfg(LoadCfg)
+  ) dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .planned_valid_i (planned_valid),
       .planned_ready_o (planned_ready),
       .planned_i       (planned),
+      .owed_seq_i      (owed_seq),
       .rd_req_valid_o  (rd_req_valid),
       .rd_req_ready_i  (rd_req_ready),
       .rd_req_o        (rd_req),
@@ -100,6 +119,17 @@ module tb_load;
   int owner[NumBuffers];
   bit free_buffer[NumBuffers];
   longint free_at[NumBuffers];
+
+  // completion: every job leaving the load gets its record response some time later, in order
+  int owed_id;
+  int completing[$];
+  longint completes_at[$];
+  int completion_min = 10;
+  int completion_max = 60;
+  int fence_open_max = 0;
+  int fence_request_max = 0;
+  int fenced_loads = 0;
+  int fenced_tokens_early = 0;
 
   // current read transfer
   bit beat_active = 1'b0;
@@ -169,6 +199,8 @@ module tb_load;
     job.size = size;
     job.n = n;
     job.inverse = 1'($urandom_range(1));
+    job.fence = 1'b0;
+    job.stride = ($urandom_range(3) == 0) ? $urandom_range(1, 65535) : 1;
     job.error = error;
     job.error_beat = error_beat;
     job.extra_bursts = $urandom_range(3);
@@ -194,6 +226,9 @@ module tb_load;
     job.words_written = 0;
     job.released = 1'b0;
     job.presented = 1'b0;
+    job.accepted_at = -1;
+    job.claimed_at = -1;
+    job.opened_at = -1;
     jobs[job.id] = job;
     addr_to_job[longint'(job.src_addr)] = job.id;
     to_send.push_back(job.id);
@@ -213,7 +248,8 @@ module tb_load;
     p.job.mode = ModeDynamic;
     p.job.src_addr = job.src_addr;
     p.job.dst_addr = AddrWidth'(40'h80_0000_0000 - 40'(id) * 40'h10000);
-    p.job.src_stride = 1;
+    p.job.fence = job.fence;
+    p.job.src_stride = StrideWidth'(job.stride);
     p.job.dst_stride = 1;
     p.job.error = job.error;
     if (job.error == ErrNone) begin
@@ -244,6 +280,9 @@ module tb_load;
     sending = 1'b0;
     planned_taken = 1'b0;
     outstanding = 0;
+    completing.delete();
+    completes_at.delete();
+    owed_id = next_id;
   endfunction
 
   // stimulus for one cycle
@@ -264,6 +303,14 @@ module tb_load;
     end
 
     rd_req_ready = $urandom_range(99) < request_ready_percent;
+
+    while (completing.size() != 0 && cycle >= completes_at[0]) begin
+      if (completing[0] == owed_id) owed_id++;
+      void'(completing.pop_front());
+      void'(completes_at.pop_front());
+    end
+    if (jobs.exists(owed_id) && jobs[owed_id].opened_at < 0) jobs[owed_id].opened_at = cycle;
+    owed_seq = SeqWidth'(owed_id);
 
     if (!beat_active && transfers.size() != 0 && cycle >= transfers[0].ready_cycle) begin
       transfer_t t = transfers[0];
@@ -439,8 +486,47 @@ module tb_load;
   endfunction
 
   // handshakes that complete at the coming edge
+  function automatic void complete_later(int id);
+    longint due = cycle + $urandom_range(completion_min, completion_max);
+    if (completes_at.size() != 0 && due < completes_at[$]) due = completes_at[$];
+    completing.push_back(id);
+    completes_at.push_back(due);
+  endfunction
+
+  // a fenced job claims and reads only once every earlier record has its response
+  function automatic void check_fence();
+    if (claim_valid && claim_order.size() != 0) begin
+      int id = claim_order[0];
+      if (jobs[id].claimed_at < 0) begin
+        jobs[id].claimed_at = cycle;
+        if (jobs[id].fence) begin
+          if (owed_id != id) begin
+            fail($sformatf("fenced job %0d claims while job %0d owes its record", id, owed_id));
+          end else if (jobs[id].opened_at >= 0 && jobs[id].accepted_at < jobs[id].opened_at) begin
+            int wait_cycles = int'(cycle - jobs[id].opened_at);
+            if (wait_cycles > fence_open_max) fence_open_max = wait_cycles;
+          end
+        end
+      end
+    end
+    if (rd_req_valid && addr_to_job.exists(longint'(rd_req.addr))) begin
+      int id = addr_to_job[longint'(rd_req.addr)];
+      if (jobs[id].fence && owed_id != id) begin
+        fail($sformatf("fenced job %0d reads while job %0d owes its record", id, owed_id));
+      end
+      if (jobs[id].fence && rd_req_ready && jobs[id].opened_at >= 0 &&
+          jobs[id].accepted_at < jobs[id].opened_at) begin
+        int wait_cycles = int'(cycle - jobs[id].opened_at);
+        fenced_loads++;
+        if (wait_cycles > fence_request_max) fence_request_max = wait_cycles;
+      end
+    end
+  endfunction
+
   function automatic void handshakes();
+    check_fence();
     if (planned_valid && planned_ready) begin
+      jobs[to_send[0]].accepted_at = cycle;
       order.push_back(to_send[0]);
       if (jobs[to_send[0]].error == ErrNone) begin
         claim_order.push_back(to_send[0]);
@@ -469,8 +555,11 @@ module tb_load;
         t.beats = int'(rd_req.beats);
         t.tag = int'(rd_req.tag);
         t.ready_cycle = cycle + $urandom_range(latency_min, latency_max);
-        if (t.beats != jobs[t.id].n / BeatSamples || jobs[t.id].buffer < 0) begin
-          fail($sformatf("read request of job %0d for %0d beats", t.id, t.beats));
+        if (t.beats != jobs[t.id].n / BeatSamples || jobs[t.id].buffer < 0 ||
+            int'(rd_req.stride) != jobs[t.id].stride) begin
+          fail($sformatf(
+               "read request of job %0d for %0d beats at stride %0d", t.id, t.beats, rd_req.stride
+               ));
         end
         if (transfers.size() != 0 && t.ready_cycle < transfers[$].ready_cycle) begin
           t.ready_cycle = transfers[$].ready_cycle;
@@ -495,6 +584,7 @@ module tb_load;
 
     if (loaded_valid && loaded_ready) begin
       int id = order.pop_front();
+      complete_later(id);
       loaded_count++;
       owner[jobs[id].buffer]   = -1;
       free_at[jobs[id].buffer] = cycle + $urandom_range(hold_min, hold_max);
@@ -508,7 +598,11 @@ module tb_load;
         int id = order.pop_front();
         job_t job = jobs[id];
         ppl_err_e expected_error = (job.error != ErrNone) ? job.error : ErrLoad;
+        complete_later(id);
         token_count++;
+        if (job.fence && job.error != ErrNone && owed_id != id) begin
+          fenced_tokens_early++;
+        end
         if (job.error == ErrNone && job.error_beat < 0) begin
           fail($sformatf("job %0d left as a token", id));
         end
@@ -542,7 +636,20 @@ module tb_load;
     claim_buffer = '0;
     loaded_ready = 1'b0;
     token_ready = 1'b0;
+    owed_seq = SeqWidth'(owed_id);
   endfunction
+
+  function automatic int new_fenced_job(size_t size, ppl_err_e error, int error_beat);
+    int id = new_job(size, error, error_beat, 0);
+    jobs[id].fence = 1'b1;
+    return id;
+  endfunction
+
+  task automatic wait_completed();
+    wait_drained();
+    wait (completing.size() == 0);
+    @(negedge clk_i);
+  endtask
 
   // cycle loop: outputs are looked at just after the falling edge, inputs change at it
   initial begin
@@ -714,7 +821,7 @@ module tb_load;
     void'(new_job('{p2: 2, p3: 2, p5: 1}, ErrNone, -1, 0));
     void'(new_job(power_of_two(8), ErrAddress, -1, 0));
     void'(new_job('{p2: 3, p3: 1, p5: 1}, ErrNone, 3, 0));
-    void'(new_job(power_of_two(7), ErrNotSupported, -1, 0));
+    void'(new_job(power_of_two(7), ErrMode, -1, 0));
     wait_drained();
     scenario("token order", start);
 
@@ -725,7 +832,9 @@ module tb_load;
       size_t size;
       pick = $urandom_range(99);
       size = random_size();
-      if (pick < 12) begin
+      if (pick < 8) begin
+        void'(new_fenced_job(size, ($urandom_range(3) == 0) ? ErrStride : ErrNone, -1));
+      end else if (pick < 12) begin
         void'(new_job(size, ppl_err_e'($urandom_range(1, 6)), -1, 0));
       end else if (pick < 24) begin
         void'(new_job(size, ErrNone, $urandom_range(size_of(size) / BeatSamples - 1), 0));
@@ -735,6 +844,101 @@ module tb_load;
     end
     wait_drained();
     scenario("random jobs", start);
+
+    // small jobs at full rate: eight 12-point loads behind 100 cycles of latency
+    start = errors;
+    set_full_rate();
+    begin
+      longint first_cycle;
+      int first_loaded;
+      wait_completed();
+      first_cycle  = cycle;
+      first_loaded = loaded_count;
+      for (int j = 0; j < 8; j++) begin
+        void'(new_job('{p2: 2, p3: 1, p5: 0}, ErrNone, -1, 0));
+      end
+      wait_drained();
+      if (loaded_count - first_loaded != 8) begin
+        fail("eight 12-point jobs expected as loaded");
+      end
+      $display("eight 12-point loads in %0d cycles with %0d contexts", cycle - first_cycle,
+               LoadContexts);
+    end
+    scenario("small job rate", start);
+
+    // fence with nothing before it: no delay against an unfenced job
+    start = errors;
+    begin
+      int plain;
+      int fenced;
+      wait_completed();
+      plain = new_job('{p2: 2, p3: 1, p5: 0}, ErrNone, -1, 0);
+      wait_completed();
+      fenced = new_fenced_job('{p2: 2, p3: 1, p5: 0}, ErrNone, -1);
+      wait_completed();
+      if (jobs[fenced].claimed_at - jobs[fenced].accepted_at !=
+          jobs[plain].claimed_at - jobs[plain].accepted_at) begin
+        fail($sformatf(
+             "idle fenced job claims %0d cycles after acceptance, unfenced %0d",
+             jobs[fenced].claimed_at - jobs[fenced].accepted_at,
+             jobs[plain].claimed_at - jobs[plain].accepted_at
+             ));
+      end
+    end
+    scenario("fence when idle", start);
+
+    // fence behind running jobs, records slow to complete
+    start = errors;
+    set_random_rate();
+    completion_min = 50;
+    completion_max = 400;
+    fenced_loads   = 0;
+    for (int j = 0; j < 6; j++) begin
+      void'(new_job(random_size(), ErrNone, -1, j % 4));
+    end
+    void'(new_fenced_job(power_of_two(8), ErrNone, -1));
+    void'(new_job('{p2: 2, p3: 1, p5: 0}, ErrNone, -1, 0));
+    void'(new_fenced_job('{p2: 3, p3: 2, p5: 1}, ErrNone, -1));
+    void'(new_fenced_job(power_of_two(7), ErrNone, -1));
+    void'(new_job(power_of_two(9), ErrNone, -1, 0));
+    wait_completed();
+    if (fenced_loads < 2) begin
+      fail($sformatf("only %0d fenced jobs waited for earlier records", fenced_loads));
+    end
+    scenario("fence behind running jobs", start);
+
+    // fence behind failed jobs: check failures and read errors complete without the load
+    start = errors;
+    void'(new_job(power_of_two(10), ErrNone, -1, 0));
+    void'(new_job(power_of_two(7), ErrSize, -1, 0));
+    void'(new_job(power_of_two(8), ErrNone, 5, 0));
+    void'(new_fenced_job('{p2: 2, p3: 1, p5: 1}, ErrNone, -1));
+    void'(new_job(power_of_two(7), ErrAddress, -1, 0));
+    void'(new_fenced_job(power_of_two(12), ErrNone, 200));
+    void'(new_fenced_job(power_of_two(7), ErrNone, -1));
+    wait_completed();
+    scenario("fence behind failed jobs", start);
+
+    // a fenced job that failed a check leaves at once, ahead of the earlier records
+    start = errors;
+    completion_min = 3000;
+    completion_max = 3000;
+    fenced_tokens_early = 0;
+    void'(new_job(power_of_two(8), ErrNone, -1, 0));
+    void'(new_fenced_job(power_of_two(7), ErrSchedule, -1));
+    void'(new_fenced_job('{p2: 2, p3: 1, p5: 0}, ErrStride, -1));
+    void'(new_job(power_of_two(7), ErrNone, -1, 0));
+    wait_drained();
+    if (fenced_tokens_early != 2) begin
+      fail($sformatf(
+           "%0d of 2 failed fenced jobs left before the earlier records", fenced_tokens_early));
+    end
+    wait_completed();
+    completion_min = 10;
+    completion_max = 60;
+    scenario("failed fenced job not held", start);
+    $display("fence: at most %0d cycles from the last response to the claim, %0d to the request",
+             fence_open_max, fence_request_max);
 
     // reset with reads in flight, a new job in the first cycle after reset
     start = errors;

@@ -27,6 +27,7 @@ module tb_ppl_completion;
   logic cpl_error;
   logic [15:0] cpl_error_index;
   logic busy;
+  logic [7:0] owed_seq;
 
   always #1 clk = !clk;
 
@@ -56,7 +57,8 @@ module tb_ppl_completion;
       .cpl_done_o        (cpl_done),
       .cpl_error_o       (cpl_error),
       .cpl_error_index_o (cpl_error_index),
-      .busy_o            (busy)
+      .busy_o            (busy),
+      .owed_seq_o        (owed_seq)
   );
 
   int passed = 0;
@@ -95,7 +97,7 @@ module tb_ppl_completion;
       j.r.seq = next_seq;
       if (j.is_token) begin
         j.r.error = ppl_err_e'($urandom_range(1, 7));
-        if ($urandom_range(3) == 0) j.r.error = ErrNotSupported;
+        if ($urandom_range(3) == 0) j.r.error = ErrFetch;
       end else begin
         j.r.error = ErrNone;
       end
@@ -137,7 +139,9 @@ module tb_ppl_completion;
   bit last_was_error;
   int pulse_expected_index[$];
   bit pulse_expected_error[$];
+  int done_latency_min = 1;
   int done_latency_max = 30;
+  int dones_total;
   int done_error_percent = 10;
   int ready_percent = 70;
   int cons_lag = 0;
@@ -192,7 +196,8 @@ module tb_ppl_completion;
         if (inflight > max_inflight) max_inflight = inflight;
         begin
           automatic done_t d;
-          d.due   = cycles + $urandom_range(1, done_latency_max);
+          d.due = cycles + $urandom_range(done_latency_min, done_latency_max);
+          if (done_queue.size() != 0 && d.due < done_queue[$].due) d.due = done_queue[$].due;
           d.error = ($urandom_range(99) < done_error_percent);
           done_queue.push_back(d);
         end
@@ -207,6 +212,7 @@ module tb_ppl_completion;
         end
         last_was_error = done.error;
         m_prod++;
+        dones_total++;
         inflight--;
       end
       if (cpl_done) begin
@@ -291,6 +297,9 @@ module tb_ppl_completion;
             "quiet in reset");
     end else begin
       check(cring_prod == m_prod, "CRING_PROD counts responses");
+      // records leave in job order from seq 0 after reset, so the owed seq counts responses
+      check(owed_seq == 8'(dones_total), $sformatf(
+            "owed seq %0d after %0d responses", owed_seq, dones_total));
       if ((token_valid || result_valid) && 16'(m_write - cfg.cring_cons) >= 16'(1 << cfg.cring_log2))
         full_stalls++;
     end
@@ -312,6 +321,7 @@ module tb_ppl_completion;
     m_req = 0;
     m_prod = 0;
     inflight = 0;
+    dones_total = 0;
     req_new = 1;
   endtask
 
@@ -379,6 +389,24 @@ module tb_ppl_completion;
     make_jobs(300);
     wait_idle();
     check(max_inflight >= 2, $sformatf("records in flight (%0d)", max_inflight));
+
+    // long and varied response latency, records issued back to back
+    max_inflight = 0;
+    token_percent = 100;
+    done_latency_min = 20;
+    done_latency_max = 120;
+    done_error_percent = 10;
+    begin
+      int first_cycle;
+      first_cycle = cycles;
+      make_jobs(200);
+      wait_idle();
+      check(max_inflight >= 6, $sformatf("several records outstanding (%0d)", max_inflight));
+      $display("200 records at 20 to 120 cycles of response latency in %0d cycles, %0d in flight",
+               cycles - first_cycle, max_inflight);
+    end
+    done_latency_min = 1;
+    done_latency_max = 60;
 
     // big ring, busy bus, drain errors
     set_ring(12);

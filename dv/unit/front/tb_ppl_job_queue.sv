@@ -77,8 +77,6 @@ module tb_ppl_job_queue;
     src_last = longint'(d.src_addr) + 4 * ((n - 1) * d.src_stride + 1) - 1;
     dst_last = longint'(d.dst_addr) + 4 * ((n - 1) * d.dst_stride + 1) - 1;
     if (src_last >= AddrLimit || dst_last >= AddrLimit) return ErrAddress;
-    if (d.mode != ModeDynamic || d.src_stride != 1 || d.dst_stride != 1 || d.fence)
-      return ErrNotSupported;
     return ErrNone;
   endfunction
 
@@ -91,7 +89,7 @@ module tb_ppl_job_queue;
 
   function automatic ppl_desc_t random_descriptor();
     ppl_desc_t d;
-    int kind = $urandom_range(9);
+    int kind = $urandom_range(11);
     d = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
     d.p2 = 4'($urandom_range(7, 12));
     d.p3 = '0;
@@ -137,7 +135,20 @@ module tb_ppl_job_queue;
         d.p2 = 4'($urandom_range(2, 10));
         d.p5 = 2'($urandom_range(0, 3));
       end
-      default: d.fence = 1'b1;
+      9: d.fence = 1'b1;
+      10: begin
+        d.mode = ppl_mode_e'($urandom_range(0, 2));
+        d.schedule = 28'($urandom) & ~(28'hFF_FFFF << (3 * ((d.p2 + 2) / 3)));
+        d.schedule_reserved = '0;
+        d.fence = 1'($urandom);
+      end
+      default: begin
+        d.src_stride = 16'($urandom_range(1, 65535));
+        d.dst_stride = 16'($urandom_range(1, 8));
+        d.src_addr = {24'd0, 40'($urandom_range(0, 32'h3FFF_FFFF))} & ~64'hF;
+        d.dst_addr = {24'd0, 40'($urandom_range(0, 32'h3FFF_FFFF))} & ~64'hF;
+        d.fence = 1'($urandom);
+      end
     endcase
     return d;
   endfunction
@@ -146,9 +157,11 @@ module tb_ppl_job_queue;
   ppl_desc_t ring[int];
   logic [15:0] posted;
   logic [15:0] model_cons;
+  logic [15:0] model_fetch;
   logic [7:0] model_seq;
-  int outstanding;
-  int fetches, full_fetches, end_limited, truncated, error_beats;
+  int reserved;
+  int fetches, full_fetches, end_limited, truncated, error_beats, dropped_fetches;
+  int most_in_flight, feature_jobs;
   int codes_seen[16];
 
   typedef struct {
@@ -156,6 +169,15 @@ module tb_ppl_job_queue;
     bit fetch_error;
   } expect_t;
   expect_t expected[$];
+
+  // fetches accepted by the bus, oldest first
+  typedef struct {
+    int count;
+    int arrived;
+    bit discard;
+  } fetch_t;
+  fetch_t in_flight[$];
+  bit pending_discard;
 
   function automatic int ring_size();
     return 1 << cfg.dring_log2;
@@ -203,21 +225,23 @@ module tb_ppl_job_queue;
   int error_percent = 0;
   int gap_percent = 30;
   int ready_percent = 70;
+  int job_ready_percent = 70;
   bit low_error;
   bit low_half;
   logic [127:0] low_data;
 
-  task automatic serve(ppl_dma_req_t r);
+  // A fetch issued before an earlier one ended short is read and dropped by the queue, so only
+  // the shape of its request is checked.
+  task automatic serve(ppl_dma_req_t r, bit discard);
     longint base = longint'(cfg.dring_base);
     int first_slot = int'((longint'(r.addr) - base) / 32);
     int count = r.beats / 2;
-    int burst_start[$];
     int stop_beat = r.beats;
     int first_bad = -1;
     beat_t list[$];
     for (int b = 0; b < r.beats; b++) begin
       beat_t x;
-      ppl_desc_t d = ring[first_slot+b/2];
+      ppl_desc_t d = ring.exists(first_slot + b / 2) ? ring[first_slot+b/2] : '0;
       x.data  = (b % 2 == 0) ? d[127:0] : d[255:128];
       x.error = ($urandom_range(99) < error_percent);
       if (x.error) begin
@@ -235,26 +259,37 @@ module tb_ppl_job_queue;
       int extra = $urandom_range(0, 1) * 16;
       stop_beat = burst_end + extra;
       if (stop_beat > r.beats) stop_beat = r.beats;
-      if (stop_beat < r.beats) truncated++;
+      if (stop_beat < r.beats && !discard) truncated++;
     end
     for (int b = 0; b < stop_beat; b++) begin
       list[b].last = (b == stop_beat - 1);
       list[b].due  = cycles + $urandom_range(latency_min, latency_max);
+      if (b > 0 && list[b].due < list[b-1].due) list[b].due = list[b-1].due;
       beats.push_back(list[b]);
     end
     check(count >= 1 && count <= 8 && r.beats % 2 == 0, "fetch of one to eight descriptors");
+    check(r.stride == 1, "descriptor fetch at stride 1");
     check((longint'(r.addr) - base) % 32 == 0, "fetch aligned to a slot");
     check(first_slot + count <= ring_size(), "fetch stays inside the ring");
-    check(int'(16'(posted - model_cons)) >= outstanding_fetch_descs + count,
+    if (!discard) begin
+      check(
+          int'(16'(posted - model_fetch)) >= count &&
+                int'(16'(posted - model_fetch)) <= ring_size(),
           "fetch only of posted descriptors");
-    check(first_slot == int'(model_cons + 16'(outstanding_fetch_descs)) % ring_size(),
-          "fetch starts at the next index");
+      check(first_slot == int'(model_fetch) % ring_size(), $sformatf(
+            "fetch starts at the next index (slot %0d, expected %0d)",
+            first_slot,
+            int'(model_fetch) % ring_size()
+            ));
+      model_fetch += 16'(count);
+    end
+    in_flight.push_back('{count, 0, discard});
+    if (in_flight.size() > most_in_flight) most_in_flight = in_flight.size();
     fetches++;
     if (count == 8) full_fetches++;
-    if (first_slot + count == ring_size() && 16'(posted - model_cons) > 16'(count)) end_limited++;
+    if (first_slot + count == ring_size() && 16'(posted - model_fetch) > 0) end_limited++;
   endtask
 
-  int outstanding_fetch_descs;
   bit beat_taken, job_taken, req_taken;
 
   always @(posedge clk) begin
@@ -271,34 +306,50 @@ module tb_ppl_job_queue;
     if (rst_n) begin
       if (req_valid && !$past(req_valid))
         check(cfg.enable || $past(cfg.enable), "fetch only while enabled");
-      if (req_taken) begin
-        serve(req);
-        outstanding += req.beats / 2;
-        outstanding_fetch_descs += req.beats / 2;
-        check(outstanding <= 8, "room reserved for every fetched descriptor");
-      end
+
+      // beats first, because a short fetch also drops a request that is still waiting
       if (beat_taken) begin
         void'(beats.pop_front());
+        check(in_flight.size() != 0, "beat without a fetch");
         if (!low_half) begin
           low_data  = data.data;
           low_error = data.error;
           low_half  = 1;
         end else begin
-          automatic ppl_desc_t d = {data.data, low_data};
-          automatic bit fe = low_error || data.error;
-          expected.push_back('{decode(d, expected_error(d, fe)), fe});
-          model_cons++;
-          model_seq++;
-          outstanding_fetch_descs--;
           low_half = 0;
+          if (in_flight.size() != 0 && !in_flight[0].discard) begin
+            automatic ppl_desc_t d = {data.data, low_data};
+            automatic bit fe = low_error || data.error;
+            expected.push_back('{decode(d, expected_error(d, fe)), fe});
+            model_cons++;
+            model_seq++;
+            in_flight[0].arrived++;
+          end
         end
         if (data.last) begin
-          outstanding -= outstanding_fetch_descs;
-          outstanding_fetch_descs = 0;
           check(!low_half, "whole descriptors in a fetch");
           low_half = 0;
+          if (in_flight.size() != 0) begin
+            automatic fetch_t f = in_flight.pop_front();
+            reserved -= f.count - f.arrived;
+            if (f.discard) begin
+              dropped_fetches++;
+            end else if (f.arrived < f.count) begin
+              model_fetch = model_cons;
+              foreach (in_flight[k]) in_flight[k].discard = 1;
+              if (req_valid) pending_discard = 1;
+            end
+          end
         end
       end
+
+      if (req_taken) begin
+        serve(req, pending_discard);
+        pending_discard = 0;
+        reserved += req.beats / 2;
+        check(reserved <= 8, "room reserved for every fetched descriptor");
+      end
+
       if (job_taken) begin
         check(expected.size() != 0, "job without a descriptor");
         if (expected.size() != 0) begin
@@ -306,14 +357,20 @@ module tb_ppl_job_queue;
           codes_seen[job.error]++;
           if (e.fetch_error) begin
             check(
-                job.error == ErrFetch && job.seq == e.job.seq && job.desc_index == e.job.desc_index,
-                "fetch error job");
+                job.error == ErrFetch && job.tag == '0 && job.seq == e.job.seq &&
+                      job.desc_index == e.job.desc_index,
+                $sformatf(
+                "fetch error job %0d: code %0d tag %h", e.job.desc_index, job.error, job.tag));
           end else begin
             check(job == e.job, $sformatf(
                   "job %0d code %0d expected %0d", e.job.desc_index, job.error, e.job.error));
+            if (e.job.error == ErrNone &&
+                (e.job.fence || e.job.mode != ModeDynamic || e.job.src_stride != 1 ||
+                 e.job.dst_stride != 1))
+              feature_jobs++;
           end
         end
-        outstanding--;
+        reserved--;
       end
     end
   end
@@ -339,7 +396,7 @@ module tb_ppl_job_queue;
           data.tag   = '0;
         end
       end
-      job_ready = ($urandom_range(99) < ready_percent);
+      job_ready = ($urandom_range(99) < job_ready_percent);
     end
   end
 
@@ -356,17 +413,20 @@ module tb_ppl_job_queue;
   task automatic model_reset();
     expected.delete();
     ring.delete();
+    in_flight.delete();
+    pending_discard = 0;
     posted = '0;
     model_cons = '0;
+    model_fetch = '0;
     model_seq = '0;
-    outstanding = 0;
-    outstanding_fetch_descs = 0;
+    reserved = 0;
     low_half = 0;
   endtask
 
   task automatic wait_drained();
     int guard = 0;
-    while ((posted != model_cons || expected.size() != 0 || busy) && guard < 60000) begin
+    while ((posted != model_cons || expected.size() != 0 || in_flight.size() != 0 || busy) &&
+           guard < 60000) begin
       @(negedge clk);
       guard++;
     end
@@ -382,17 +442,14 @@ module tb_ppl_job_queue;
     cfg.dring_clear = 1'b1;
     @(negedge clk);
     cfg.dring_clear = 1'b0;
-    model_reset_indices();
+    posted = '0;
+    model_cons = '0;
+    model_fetch = '0;
+    ring.delete();
     @(negedge clk);
     check(dring_cons == 0, "clear resets DRING_CONS");
     cfg.enable = 1'b1;
   endtask
-
-  function automatic void model_reset_indices();
-    posted = '0;
-    model_cons = '0;
-    ring.delete();
-  endfunction
 
   task automatic run(int cycles_to_run, int post_percent);
     repeat (cycles_to_run) begin
@@ -411,14 +468,34 @@ module tb_ppl_job_queue;
     // bursts from an empty queue
     setup_ring(6);
     ready_percent = 100;
-    gap_percent   = 0;
-    latency_min   = 100;
-    latency_max   = 100;
+    job_ready_percent = 70;
+    gap_percent = 0;
+    latency_min = 100;
+    latency_max = 100;
     post(40);
     run(600, 0);
     wait_drained();
     check(full_fetches >= 1 && fetches <= 7, $sformatf(
           "40 descriptors in long bursts (%0d fetches, %0d of eight)", fetches, full_fetches));
+
+    // software posting one descriptor at a time keeps two fetches on the bus
+    begin
+      int first_cycle;
+      int first_cons;
+      first_cycle = cycles;
+      first_cons = int'(model_cons);
+      most_in_flight = 0;
+      job_ready_percent = 100;
+      for (int k = 0; k < 48; k++) begin
+        post(1);
+        run(20, 0);
+      end
+      wait_drained();
+      check(most_in_flight >= 2, $sformatf("two fetches outstanding (%0d)", most_in_flight));
+      $display("single posts: %0d descriptors in %0d cycles, %0d fetches outstanding at most",
+               int'(model_cons) - first_cons, cycles - first_cycle, most_in_flight);
+      job_ready_percent = 70;
+    end
 
     // small rings with wrap and backpressure
     ready_percent = 60;
@@ -433,13 +510,21 @@ module tb_ppl_job_queue;
     wait_drained();
     check(end_limited > 0, $sformatf("fetches stopped at the ring end (%0d)", end_limited));
 
-    // read errors, with and without truncated fetches
+    // read errors, with and without truncated fetches, two fetches in flight
     setup_ring(5);
     error_percent = 8;
+    latency_min = 20;
+    latency_max = 60;
+    job_ready_percent = 100;
     run(6000, 30);
     error_percent = 0;
+    latency_min = 2;
+    latency_max = 40;
+    job_ready_percent = 70;
     wait_drained();
     check(truncated > 0, $sformatf("fetches cut short by an error (%0d)", truncated));
+    check(dropped_fetches > 0, $sformatf("fetches dropped behind a short one (%0d)", dropped_fetches
+          ));
 
     // enable toggling
     setup_ring(7);
@@ -452,11 +537,11 @@ module tb_ppl_job_queue;
 
     // big ring, slow consumer
     setup_ring(12);
-    ready_percent = 15;
+    job_ready_percent = 15;
     error_percent = 2;
     run(8000, 3);
     error_percent = 0;
-    ready_percent = 70;
+    job_ready_percent = 70;
     wait_drained();
 
     // reset in the middle of traffic
@@ -481,14 +566,17 @@ module tb_ppl_job_queue;
     wait_drained();
 
     for (int c = 0; c < 16; c++) begin
-      if (c inside {0, 1, 2, 3, 4, 5, 6, 9})
+      if (c inside {0, 1, 2, 3, 4, 5, 6})
         check(codes_seen[c] > 0, $sformatf("code %0d seen (%0d)", c, codes_seen[c]));
+      else check(codes_seen[c] == 0, $sformatf("code %0d never given (%0d)", c, codes_seen[c]));
     end
-    $display("fetches %0d, of eight %0d, at ring end %0d, cut short %0d, error beats %0d", fetches,
-             full_fetches, end_limited, truncated, error_beats);
-    $display("codes 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d 5:%0d 6:%0d 9:%0d", codes_seen[0], codes_seen[1],
-             codes_seen[2], codes_seen[3], codes_seen[4], codes_seen[5], codes_seen[6],
-             codes_seen[9]);
+    check(feature_jobs > 0, $sformatf("fence, strides and static modes pass (%0d)", feature_jobs));
+    $display(
+        "fetches %0d, of eight %0d, at ring end %0d, cut short %0d, dropped %0d, error beats %0d",
+        fetches, full_fetches, end_limited, truncated, dropped_fetches, error_beats);
+    $display("codes 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d 5:%0d 6:%0d, legal jobs with new features %0d",
+             codes_seen[0], codes_seen[1], codes_seen[2], codes_seen[3], codes_seen[4],
+             codes_seen[5], codes_seen[6], feature_jobs);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
