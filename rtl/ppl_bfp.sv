@@ -15,9 +15,8 @@ module ppl_bfp
     input ppl_mode_e                mode_i,
     input logic      [         2:0] fixed_shift_i,
 
-    // peak of the finished pass and the next pass's shift
+    // shift of the next pass, taken from the finished pass's peak
     output logic                         peak_valid_o,
-    output logic        [ PeakWidth-1:0] peak_o,
     output logic signed [ShiftWidth-1:0] shift_o
 );
 
@@ -49,14 +48,12 @@ module ppl_bfp
     if (!rst_ni) begin
       running_q <= '0;
       peak_valid_o <= 1'b0;
-      peak_o <= '0;
       shift_o <= '0;
     end else begin
       peak_valid_o <= pass_end;
       if (valid_i) begin
         running_q <= last_i ? '0 : pass_peak;
         if (last_i) begin
-          peak_o  <= pass_peak;
           shift_o <= next_shift;
         end
       end

@@ -148,7 +148,6 @@ module ppl_compute
   logic                                   last_write;
   logic                                   job_last_write;
   logic                                   peak_valid;
-  logic           [        PeakWidth-1:0] peak;
   logic signed    [       ShiftWidth-1:0] next_shift;
   logic signed    [       ShiftWidth-1:0] pass_shift_q;
   logic           [      SatSumWidth-1:0] sat_sum;
@@ -483,7 +482,6 @@ module ppl_compute
       .mode_i       (bf_side.mode),
       .fixed_shift_i(bf_side.next_fixed_shift),
       .peak_valid_o (peak_valid),
-      .peak_o       (peak),
       .shift_o      (next_shift)
   );
 
@@ -565,7 +563,6 @@ module ppl_compute
     result.plan      = track.plan;
     result.buffer    = result_q;
     result.exponent  = exponent_sum;
-    result.peak      = peak;
     result.sat_count = job_sat_q;
   end
 

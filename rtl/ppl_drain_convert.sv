@@ -1,6 +1,8 @@
 module ppl_drain_convert
   import ppl_pkg::*;
-(
+#(
+    parameter int unsigned ContextWidth = 3
+) (
     input  logic                            clk_i,
     // the assertions sample the reset synchronously in disable iff, which is simulation only
     /* verilator lint_off SYNCASYNCNET */
@@ -8,11 +10,13 @@ module ppl_drain_convert
     /* verilator lint_on SYNCASYNCNET */
     input  logic                            valid_i,
     input  logic                            last_i,
+    input  logic        [ ContextWidth-1:0] context_i,
     input  logic                            inverse_i,
     input  logic signed [   ShiftWidth-1:0] shift_i,
     input  ppl_word_t   [  BeatSamples-1:0] words_i,
     output logic                            valid_o,
     output logic                            last_o,
+    output logic        [ ContextWidth-1:0] context_o,
     output ppl_sample_t [  BeatSamples-1:0] samples_o,
     output logic        [2*BeatSamples-1:0] sat_o
 );
@@ -30,6 +34,7 @@ module ppl_drain_convert
 
   logic [Stages-1:0] valid_q;
   logic [Stages-1:0] last_q;
+  logic [Stages-1:0][ContextWidth-1:0] context_q;
 
   // unpacked so that every element keeps its sign
   logic signed [NegWidth-1:0] neg_q[Components];
@@ -38,13 +43,29 @@ module ppl_drain_convert
   logic signed [SampleWidth-1:0] sample_q[Components];
   logic [Components-1:0] sat_q;
 
-  logic right;
+  // the shift travels with its beat, because beats of different jobs follow each other
+  logic signed [ShiftWidth-1:0] round_shift_q;
+  logic signed [ShiftWidth-1:0] move_shift_q;
+  logic round_right;
+  logic move_right;
+  logic [AmountWidth-1:0] round_amount;
   logic [AmountWidth-1:0] right_amount;
   logic [AmountWidth-1:0] left_amount;
 
-  assign right = shift_i > 0;
-  assign right_amount = shift_i[AmountWidth-1:0];
-  assign left_amount = '0 - shift_i[AmountWidth-1:0];
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      round_shift_q <= shift_i;
+    end
+    if (valid_q[0]) begin
+      move_shift_q <= round_shift_q;
+    end
+  end
+
+  assign round_right  = round_shift_q > 0;
+  assign round_amount = round_shift_q[AmountWidth-1:0];
+  assign move_right   = move_shift_q > 0;
+  assign right_amount = move_shift_q[AmountWidth-1:0];
+  assign left_amount  = '0 - move_shift_q[AmountWidth-1:0];
 
   // control pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -55,6 +76,10 @@ module ppl_drain_convert
       valid_q <= {valid_q[Stages-2:0], valid_i};
       last_q  <= {last_q[Stages-2:0], valid_i && last_i};
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    context_q <= {context_q[Stages-2:0], context_i};
   end
 
   for (genvar c = 0; c < Components; c++) begin : g_component
@@ -76,9 +101,9 @@ module ppl_drain_convert
     always_comb begin
       bias  = '0;
       carry = 1'b0;
-      if (right) begin
-        bias  = ~({SumWidth{1'b1}} << (right_amount - 1'b1));
-        carry = neg_q[c][right_amount];
+      if (round_right) begin
+        bias  = ~({SumWidth{1'b1}} << (round_amount - 1'b1));
+        carry = neg_q[c][round_amount];
       end
     end
 
@@ -93,7 +118,7 @@ module ppl_drain_convert
 
     always_ff @(posedge clk_i) begin
       if (valid_q[1]) begin
-        wide_q[c] <= right ? (sum_wide >>> right_amount) : (sum_wide <<< left_amount);
+        wide_q[c] <= move_right ? (sum_wide >>> right_amount) : (sum_wide <<< left_amount);
       end
     end
 
@@ -115,8 +140,9 @@ module ppl_drain_convert
   end
 
   assign valid_o = valid_q[Stages-1];
-  assign last_o  = last_q[Stages-1];
-  assign sat_o   = sat_q;
+  assign last_o = last_q[Stages-1];
+  assign context_o = context_q[Stages-1];
+  assign sat_o = sat_q;
 
   for (genvar j = 0; j < BeatSamples; j++) begin : g_sample
     assign samples_o[j].i = sample_q[2*j];

@@ -1,25 +1,29 @@
 module ppl_drain_index
   import ppl_pkg::*;
 #(
-    localparam int unsigned BeatWidth = IndexWidth - $clog2(BeatSamples)
+    parameter int unsigned ContextWidth = 3
 ) (
-    input  logic                                         clk_i,
+    input  logic                                          clk_i,
     // the assertions sample the reset synchronously in disable iff, which is simulation only
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                         rst_ni,
+    input  logic                                          rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                                         start_i,
+    input  logic                                          job_valid_i,
+    output logic                                          job_ready_o,
     // sizes, digit counts, places and the 2-group radix are read, the pass list is not
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ppl_plan_t                                    plan_i,
+    input  ppl_plan_t                                     plan_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [  BeatWidth-1:0]                  last_beat_i,
-    output logic                                         valid_o,
-    input  logic                                         ready_i,
-    output logic      [BeatSamples-1:0][  BankWidth-1:0] bank_o,
-    output logic      [BeatSamples-1:0][OffsetWidth-1:0] offset_o
+    input  logic      [ContextWidth-1:0]                  context_i,
+    output logic                                          valid_o,
+    input  logic                                          ready_i,
+    output logic      [ BeatSamples-1:0][  BankWidth-1:0] bank_o,
+    output logic      [ BeatSamples-1:0][OffsetWidth-1:0] offset_o,
+    output logic      [ContextWidth-1:0]                  context_o,
+    output logic                                          last_o
 );
 
+  localparam int unsigned BeatWidth = IndexWidth - $clog2(BeatSamples);
   localparam int unsigned Terms = 1 + MaxDigits3 + MaxDigits5;
   localparam int unsigned Levels = $clog2(Terms);
   localparam int unsigned QueueDepth = 8;
@@ -28,10 +32,29 @@ module ppl_drain_index
   typedef logic [MaxDigits3-1:0][Digit3Width-1:0] digits3_t;
   typedef logic [MaxDigits5-1:0][Digit5Width-1:0] digits5_t;
 
+  // what a beat carries beside its storage indices
   typedef struct packed {
-    logic [BeatSamples-1:0][BankWidth-1:0]   bank;
+    logic [3:0] n2_log2;
+    logic [1:0] first_log2;
+    logic [ContextWidth-1:0] context_id;
+    logic last;
+  } beat_tag_t;
+
+  typedef struct packed {
+    logic [BeatSamples-1:0][BankWidth-1:0] bank;
     logic [BeatSamples-1:0][OffsetWidth-1:0] offset;
+    beat_tag_t tag;
   } beat_t;
+
+  // the fields of the plan that the counters and the tree read
+  typedef struct packed {
+    logic [3:0] n2_log2;
+    logic [1:0] first_log2;
+    logic [2:0] p3;
+    logic [1:0] p5;
+    logic [MaxDigits3-1:0][IndexWidth-1:0] place3;
+    logic [MaxDigits5-1:0][IndexWidth-1:0] place5;
+  } index_plan_t;
 
   // terms left after each level of the adder tree
   function automatic int unsigned terms_at(int unsigned level);
@@ -78,28 +101,49 @@ module ppl_drain_index
     return result;
   endfunction
 
-  // beat counter and credits of the output queue
-  logic                   active_q;
-  logic [  BeatWidth-1:0] beat_q;
-  logic [CreditWidth-1:0] credit_q;
-  logic                   launch;
-  logic                   pop;
+  // job intake, the next job starts in the cycle of the last launch
+  logic                           active_q;
+  logic        [   BeatWidth-1:0] beat_q;
+  logic        [   BeatWidth-1:0] last_beat_q;
+  logic        [ContextWidth-1:0] context_q;
+  index_plan_t                    plan_q;
+  logic        [ CreditWidth-1:0] credit_q;
+  logic                           launch;
+  logic                           launch_last;
+  logic                           start;
+  logic                           pop;
 
   assign launch = active_q && (credit_q != '0);
+  assign launch_last = launch && (beat_q == last_beat_q);
+  assign job_ready_o = !active_q || launch_last;
+  assign start = job_valid_i && job_ready_o;
   assign pop = valid_o && ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
       beat_q   <= '0;
-    end else if (start_i) begin
+    end else if (start) begin
       active_q <= 1'b1;
       beat_q   <= '0;
     end else if (launch) begin
       beat_q <= beat_q + 1'b1;
-      if (beat_q == last_beat_i) begin
+      if (launch_last) begin
         active_q <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      last_beat_q       <= BeatWidth'((plan_i.size >> $clog2(BeatSamples)) - 1'b1);
+      context_q         <= context_i;
+      plan_q.n2_log2    <= plan_i.n2_log2;
+      plan_q.first_log2 <= plan_i.first_log2;
+      plan_q.p3         <= plan_i.p3;
+      plan_q.p5         <= plan_i.p5;
+      plan_q.place3     <= plan_i.place3;
+      plan_q.place5     <= plan_i.place5;
     end
   end
 
@@ -122,12 +166,12 @@ module ppl_drain_index
 
   always_comb begin
     for (int unsigned position = 0; position < IndexWidth; position++) begin
-      low_mask[position] = position < 32'(plan_i.n2_log2);
+      low_mask[position] = position < 32'(plan_q.n2_log2);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
+    if (start) begin
       base_q <= '0;
       for (int unsigned digit = 0; digit < MaxDigits5; digit++) begin
         triple5_q[digit] <= (plan_i.place5[digit] << 1) + plan_i.place5[digit];
@@ -155,18 +199,20 @@ module ppl_drain_index
     end
 
     always_ff @(posedge clk_i) begin
-      if (start_i) begin
+      if (start) begin
         digit3_q[lane] <= first3;
         digit5_q[lane] <= first5;
       end else if (launch) begin
-        digit3_q[lane] <= step3(digit3_q[lane], plan_i.p3);
-        digit5_q[lane] <= step5(digit5_q[lane], plan_i.p5);
+        digit3_q[lane] <= step3(digit3_q[lane], plan_q.p3);
+        digit5_q[lane] <= step5(digit5_q[lane], plan_q.p5);
       end
     end
   end
 
-  // adder tree valids
+  // adder tree valids and beat tags
   logic [Levels-1:0] stage_valid_q;
+  beat_tag_t [Levels-1:0] stage_tag_q;
+  beat_tag_t launch_tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,6 +220,17 @@ module ppl_drain_index
     end else begin
       stage_valid_q <= {stage_valid_q[Levels-2:0], launch};
     end
+  end
+
+  always_comb begin
+    launch_tag.n2_log2 = plan_q.n2_log2;
+    launch_tag.first_log2 = plan_q.first_log2;
+    launch_tag.context_id = context_q;
+    launch_tag.last = (beat_q == last_beat_q);
+  end
+
+  always_ff @(posedge clk_i) begin
+    stage_tag_q <= {stage_tag_q[Levels-2:0], launch_tag};
   end
 
   // storage index and odd digit sum of each lane
@@ -190,18 +247,18 @@ module ppl_drain_index
       digit_term[0] = '0;
       for (int unsigned digit = 0; digit < MaxDigits3; digit++) begin
         unique case (digit3_q[lane][digit])
-          2'd1: index_term[1+digit] = plan_i.place3[digit];
-          2'd2: index_term[1+digit] = plan_i.place3[digit] << 1;
+          2'd1: index_term[1+digit] = plan_q.place3[digit];
+          2'd2: index_term[1+digit] = plan_q.place3[digit] << 1;
           default: index_term[1+digit] = '0;
         endcase
         digit_term[1+digit] = BankWidth'(digit3_q[lane][digit]);
       end
       for (int unsigned digit = 0; digit < MaxDigits5; digit++) begin
         unique case (digit5_q[lane][digit])
-          3'd1: index_term[1+MaxDigits3+digit] = plan_i.place5[digit];
-          3'd2: index_term[1+MaxDigits3+digit] = plan_i.place5[digit] << 1;
+          3'd1: index_term[1+MaxDigits3+digit] = plan_q.place5[digit];
+          3'd2: index_term[1+MaxDigits3+digit] = plan_q.place5[digit] << 1;
           3'd3: index_term[1+MaxDigits3+digit] = triple5_q[digit];
-          3'd4: index_term[1+MaxDigits3+digit] = plan_i.place5[digit] << 2;
+          3'd4: index_term[1+MaxDigits3+digit] = plan_q.place5[digit] << 2;
           default: index_term[1+MaxDigits3+digit] = '0;
         endcase
         digit_term[1+MaxDigits3+digit] = BankWidth'(digit5_q[lane][digit]);
@@ -256,9 +313,20 @@ module ppl_drain_index
   logic [CreditWidth-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // the bank map reads only the 2-group fields of the plan
+  ppl_plan_t map_plan;
+
+  always_comb begin
+    map_plan = '0;
+    map_plan.n2_log2 = stage_tag_q[Levels-1].n2_log2;
+    map_plan.first_log2 = stage_tag_q[Levels-1].first_log2;
+  end
+
+  assign queue_in.tag = stage_tag_q[Levels-1];
+
   for (genvar lane = 0; lane < BeatSamples; lane++) begin : g_map
     ppl_bank_map u_bank_map (
-        .plan_i   (plan_i),
+        .plan_i   (map_plan),
         .index_i  (index[lane]),
         .odd_sum_i(odd_sum[lane]),
         .bank_o   (queue_in.bank[lane]),
@@ -282,8 +350,10 @@ module ppl_drain_index
       .count_o(queue_count)
   );
 
-  assign bank_o   = queue_out.bank;
-  assign offset_o = queue_out.offset;
+  assign bank_o    = queue_out.bank;
+  assign offset_o  = queue_out.offset;
+  assign context_o = queue_out.tag.context_id;
+  assign last_o    = queue_out.tag.last;
 
 `ifndef SYNTHESIS
   if (terms_at(Levels) != 1) begin : g_bad_tree
@@ -299,8 +369,13 @@ module ppl_drain_index
       32'(credit_q) + 32'(queue_count) + 32'($countones(
       stage_valid_q
   )) == QueueDepth);
-  a_start_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !active_q);
+  a_start_after_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !active_q || launch_last);
+  a_job_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_valid_i && !job_ready_o |=> job_valid_i && $stable(
+      context_i
+  ));
 `endif
 
 endmodule

@@ -6,7 +6,6 @@ module ppl_drain_peak
     /* verilator lint_off SYNCASYNCNET */
     input  logic                          rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                          clear_i,
     input  logic                          valid_i,
     input  logic                          last_i,
     input  ppl_sample_t [BeatSamples-1:0] samples_i,
@@ -24,25 +23,17 @@ module ppl_drain_peak
   logic [Stages-1:0] last_q;
   magnitude_t [Components-1:0] abs_q;
   magnitude_t top;
-  magnitude_t peak_q;
-  logic done_q;
+  magnitude_t joined;
+  magnitude_t running_q;
 
   // control pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
       last_q  <= '0;
-      done_q  <= 1'b0;
-    end else if (clear_i) begin
-      valid_q <= '0;
-      last_q  <= '0;
-      done_q  <= 1'b0;
     end else begin
       valid_q <= {valid_q[Stages-2:0], valid_i};
       last_q  <= {last_q[Stages-2:0], valid_i && last_i};
-      if (last_q[Stages-1]) begin
-        done_q <= 1'b1;
-      end
     end
   end
 
@@ -82,25 +73,31 @@ module ppl_drain_peak
   end
 
   assign top = g_level[Levels-1].node_q[0];
+  assign joined = (top > running_q) ? top : running_q;
 
-  // running maximum over the job
+  // running maximum, restarted after the last beat so that jobs can follow back to back
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      peak_q <= '0;
-    end else if (clear_i) begin
-      peak_q <= '0;
-    end else if (valid_q[Stages-1] && (top > peak_q)) begin
-      peak_q <= top;
+      running_q <= '0;
+      done_o    <= 1'b0;
+      peak_o    <= '0;
+    end else begin
+      done_o <= valid_q[Stages-1] && last_q[Stages-1];
+      if (valid_q[Stages-1]) begin
+        running_q <= last_q[Stages-1] ? '0 : joined;
+        if (last_q[Stages-1]) begin
+          peak_o <= joined;
+        end
+      end
     end
   end
-
-  assign done_o = done_q;
-  assign peak_o = peak_q;
 
 `ifndef SYNTHESIS
   a_done_after_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_i && last_i && !clear_i |-> ##(Stages + 1) done_q);
+      valid_i && last_i |-> ##(Stages + 1) done_o);
+  a_done_only_after_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> $past(last_q[Stages-1]));
 `endif
 
 endmodule

@@ -1,27 +1,39 @@
 module ppl_drain_window
   import ppl_pkg::*;
 #(
-    parameter int unsigned Slots = 64
+    parameter int unsigned Slots = 64,
+    parameter int unsigned ContextWidth = 3
 ) (
-    input  logic                                          clk_i,
+    input  logic                                     clk_i,
     // the assertions sample the reset synchronously in disable iff, which is simulation only
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                          rst_ni,
+    input  logic                                     rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic       [BufferWidth-1:0]                  buffer_i,
-    input  logic                                          insert_valid_i,
-    output logic                                          insert_ready_o,
-    input  logic       [BeatSamples-1:0][  BankWidth-1:0] insert_bank_i,
-    input  logic       [BeatSamples-1:0][OffsetWidth-1:0] insert_offset_i,
-    output ppl_port_t                                     read_o,
+    input  logic                                     insert_valid_i,
+    output logic                                     insert_ready_o,
+    input  logic [ BeatSamples-1:0][  BankWidth-1:0] insert_bank_i,
+    input  logic [ BeatSamples-1:0][OffsetWidth-1:0] insert_offset_i,
+    input  logic [ContextWidth-1:0]                  insert_context_i,
+    input  logic                                     insert_last_i,
+
+    // job being read and its buffer
+    output logic       [ContextWidth-1:0] read_context_o,
+    input  logic       [ BufferWidth-1:0] read_buffer_i,
+    output ppl_port_t                     read_o,
     // the valid bits of the read data are checked by the assertions only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ppl_rdata_t                                    rdata_i,
+    input  ppl_rdata_t                    rdata_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                          beat_valid_o,
-    input  logic                                          beat_ready_i,
-    output ppl_word_t  [BeatSamples-1:0]                  beat_words_o,
-    output logic                                          idle_o
+
+    // every read of a job has returned
+    output logic                   done_valid_o,
+    output logic [BufferWidth-1:0] done_buffer_o,
+
+    output logic                         beat_valid_o,
+    input  logic                         beat_ready_i,
+    output ppl_word_t [ BeatSamples-1:0] beat_words_o,
+    output logic      [ContextWidth-1:0] beat_context_o,
+    output logic                         beat_last_o
 );
 
   localparam int unsigned BeatSlots = Slots / BeatSamples;
@@ -40,11 +52,14 @@ module ppl_drain_window
   logic [BankWidth-1:0] bank_q[Slots];
   logic [OffsetWidth-1:0] offset_q[Slots];
   ppl_word_t data_q[Slots];
+  logic [ContextWidth-1:0] row_context_q[BeatSlots];
+  logic [BeatSlots-1:0] row_last_q;
 
   logic insert;
   logic hand_off;
   logic [Slots-1:0] insert_slots;
   logic [Slots-1:0] head_slots;
+  logic [NumBanks-1:0] grant_valid;
 
   assign insert_ready_o = (used_q != (BeatSlotWidth + 1)'(BeatSlots));
   assign insert = insert_valid_i && insert_ready_o;
@@ -84,14 +99,55 @@ module ppl_drain_window
         offset_q[slot] <= insert_offset_i[slot%BeatSamples];
       end
     end
+    if (insert) begin
+      row_context_q[tail_q] <= insert_context_i;
+      row_last_q[tail_q]    <= insert_last_i;
+    end
   end
+
+  // Only the job being read may pick, because the pool port names one buffer a cycle. The
+  // job is closed once its last beat is in the window, and finishes when it has no pending
+  // position left, which costs one cycle between jobs.
+  logic [ContextWidth-1:0] read_context_q;
+  logic [ContextWidth:0] closed_q;
+  logic [Slots-1:0] read_mask;
+  logic read_pending;
+  logic finish;
+  logic close;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      read_mask[slot] = row_context_q[slot/BeatSamples] == read_context_q;
+    end
+  end
+
+  assign read_pending = (pending_q & read_mask) != '0;
+  assign finish = (closed_q != '0) && !read_pending;
+  assign close = insert && insert_last_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_context_q <= '0;
+      closed_q       <= '0;
+    end else begin
+      if (close && !finish) begin
+        closed_q <= closed_q + 1'b1;
+      end else if (finish && !close) begin
+        closed_q <= closed_q - 1'b1;
+      end
+      if (finish) begin
+        read_context_q <= read_context_q + 1'b1;
+      end
+    end
+  end
+
+  assign read_context_o = read_context_q;
 
   // oldest pending position of every bank
   // slots from the head beat upwards are older than the slots below it, which hold
   // positions that wrapped around the window
   logic [Slots-1:0] older_mask;
   logic [NumBanks-1:0][Slots-1:0] grant;
-  logic [NumBanks-1:0] grant_valid;
   slot_t [NumBanks-1:0] grant_slot;
   logic [NumBanks-1:0][OffsetWidth-1:0] grant_offset;
   logic [Slots-1:0] granted;
@@ -108,7 +164,7 @@ module ppl_drain_window
 
     always_comb begin
       for (int unsigned slot = 0; slot < Slots; slot++) begin
-        request[slot] = pending_q[slot] && (bank_q[slot] == BankWidth'(bank));
+        request[slot] = pending_q[slot] && read_mask[slot] && (bank_q[slot] == BankWidth'(bank));
       end
     end
 
@@ -138,6 +194,7 @@ module ppl_drain_window
   logic [NumBanks-1:0] read_valid_q;
   slot_t [NumBanks-1:0] read_slot_q;
   logic [NumBanks-1:0][OffsetWidth-1:0] read_offset_q;
+  logic [BufferWidth-1:0] read_buffer_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -150,6 +207,9 @@ module ppl_drain_window
   end
 
   always_ff @(posedge clk_i) begin
+    if (grant_valid != '0) begin
+      read_buffer_q <= read_buffer_i;
+    end
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       if (grant_valid[bank]) begin
         read_slot_q[bank]   <= grant_slot[bank];
@@ -160,7 +220,7 @@ module ppl_drain_window
 
   always_comb begin
     read_o = '0;
-    read_o.buffer = buffer_i;
+    read_o.buffer = read_buffer_q;
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       read_o.lanes[bank].valid  = read_valid_q[bank];
       read_o.lanes[bank].bank   = BankWidth'(bank);
@@ -214,14 +274,33 @@ module ppl_drain_window
     end
   end
 
+  // a finished job's last read returns PoolReadLatency cycles after it was issued
+  logic [PoolReadLatency-1:0] done_valid_q;
+  logic [PoolReadLatency-1:0][BufferWidth-1:0] done_buffer_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= '0;
+    end else begin
+      done_valid_q <= {done_valid_q[PoolReadLatency-2:0], finish};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    done_buffer_q <= {done_buffer_q[PoolReadLatency-2:0], read_buffer_q};
+  end
+
+  assign done_valid_o = done_valid_q[PoolReadLatency-1];
+  assign done_buffer_o = done_buffer_q[PoolReadLatency-1];
+
   // head beat in natural order
   assign beat_valid_o = (arrived_q & head_slots) == head_slots;
+  assign beat_context_o = row_context_q[head_q];
+  assign beat_last_o = row_last_q[head_q];
 
   for (genvar lane = 0; lane < BeatSamples; lane++) begin : g_beat
     assign beat_words_o[lane] = data_q[{head_q, LaneShift'(lane)}];
   end
-
-  assign idle_o = (pending_q == '0) && (read_valid_q == '0) && (tag_valid_q == '0);
 
 `ifndef SYNTHESIS
   if (Slots % BeatSamples != 0 || (1 << BeatSlotWidth) != BeatSlots) begin : g_bad_slots
@@ -241,6 +320,16 @@ module ppl_drain_window
       ((pending_q | arrived_q) & returned) == '0);
   a_beat_occupied :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_o |-> used_q != '0);
+  a_closed_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(closed_q) <= (1 << ContextWidth));
+  a_read_one_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (granted & ~read_mask) == '0);
+  a_read_buffer_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (grant_valid != '0) && !finish && $past(
+      grant_valid != '0 && !finish
+  ) |-> $stable(
+      read_buffer_i
+  ));
   a_one_grant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
       granted

@@ -459,6 +459,23 @@ module tb_compute;
     if (j.sat > 65535) j.sat = 65535;
   endfunction
 
+  // largest and smallest I and Q of the final words
+  function automatic ppl_range_t range_of(job_c j);
+    ppl_range_t r;
+    longint i_max = j.out_i[0], i_min = j.out_i[0], q_max = j.out_q[0], q_min = j.out_q[0];
+    for (int t = 1; t < j.n; t++) begin
+      if (j.out_i[t] > i_max) i_max = j.out_i[t];
+      if (j.out_i[t] < i_min) i_min = j.out_i[t];
+      if (j.out_q[t] > q_max) q_max = j.out_q[t];
+      if (j.out_q[t] < q_min) q_min = j.out_q[t];
+    end
+    r.i_max = WordWidth'(i_max);
+    r.i_min = WordWidth'(i_min);
+    r.q_max = WordWidth'(q_max);
+    r.q_min = WordWidth'(q_min);
+    return r;
+  endfunction
+
   function automatic int power(int base, int exponent);
     int value = 1;
     repeat (exponent) value *= base;
@@ -801,8 +818,8 @@ module tb_compute;
             "job %0d descriptor and plan carried through", j.id));
       check(result.exponent == ExpWidth'(j.exponent), $sformatf(
             "job %0d exponent %0d expected %0d", j.id, result.exponent, j.exponent));
-      check(result.peak == PeakWidth'(j.peak), $sformatf(
-            "job %0d peak %0h expected %0h", j.id, result.peak, j.peak));
+      check(result.range == range_of(j), $sformatf(
+            "job %0d range %p expected %p", j.id, result.range, range_of(j)));
       check(result.sat_count == SatWidth'(j.sat), $sformatf(
             "job %0d sat_count %0d expected %0d", j.id, result.sat_count, j.sat));
       check((j.num_passes % 2 == 1) ? result.buffer != j.buffer : result.buffer == j.buffer,

@@ -429,7 +429,6 @@ module tb_datapath;
   ppl_mode_e                    bfp_mode;
   logic        [           2:0] bfp_fixed_shift;
   logic                         bfp_peak_valid;
-  logic        [ PeakWidth-1:0] bfp_peak;
   logic signed [ShiftWidth-1:0] bfp_shift;
 
   ppl_bfp u_bfp (
@@ -442,7 +441,6 @@ module tb_datapath;
       .mode_i       (bfp_mode),
       .fixed_shift_i(bfp_fixed_shift),
       .peak_valid_o (bfp_peak_valid),
-      .peak_o       (bfp_peak),
       .shift_o      (bfp_shift)
   );
 
@@ -993,13 +991,8 @@ module tb_datapath;
       // output of the previous cycle
       check(bfp_peak_valid == pending, "bfp peak valid timing");
       if (pending && bfp_peak_valid) begin
-        check(bfp_peak == pending_peak && int'(bfp_shift) == pending_shift, $sformatf(
-              "bfp peak %0h shift %0d expected %0h %0d",
-              bfp_peak,
-              bfp_shift,
-              pending_peak,
-              pending_shift
-              ));
+        check(int'(bfp_shift) == pending_shift, $sformatf(
+              "bfp shift %0d expected %0d from peak %0h", bfp_shift, pending_shift, pending_peak));
         passes++;
       end
       pending = 1'b0;
@@ -1072,7 +1065,7 @@ module tb_datapath;
     cycle++;
     check(bfp_peak_valid == pending, "bfp final peak valid");
     if (pending) begin
-      check(bfp_peak == pending_peak && int'(bfp_shift) == pending_shift, "bfp final peak");
+      check(int'(bfp_shift) == pending_shift, "bfp final shift");
       passes++;
     end
     bfp_valid = 1'b0;

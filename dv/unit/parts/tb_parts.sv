@@ -50,7 +50,6 @@ module tb_parts;
   );
 
   // drain peak
-  logic                          peak_clear;
   logic                          peak_valid_in;
   logic                          peak_last;
   ppl_sample_t [BeatSamples-1:0] peak_samples;
@@ -60,7 +59,6 @@ module tb_parts;
   ppl_drain_peak u_peak (
       .clk_i    (clk),
       .rst_ni   (rst_ni),
-      .clear_i  (peak_clear),
       .valid_i  (peak_valid_in),
       .last_i   (peak_last),
       .samples_i(peak_samples),
@@ -236,76 +234,68 @@ module tb_parts;
     shift_valid_in = 1'b0;
   endtask
 
-  // drain peak stimulus and model
-  task automatic run_peak(input int jobs);
-    for (int job = 0; job < jobs; job++) begin
-      int beats = $urandom_range(1, 40);
-      int peak = 0;
+  function automatic int magnitude(input logic signed [SampleWidth-1:0] value);
+    return (value < 0) ? -int'(value) : int'(value);
+  endfunction
+
+  // drain peak stimulus and model, jobs back to back or apart, one result a job
+  task automatic run_peak(input int beats);
+    int expected_queue[$];
+    int pending[$];
+    int open_peak = 0;
+    for (int beat = 0; beat < beats + 16; beat++) begin
       @(negedge clk);
-      peak_clear = 1'b1;
-      @(negedge clk);
-      peak_clear = 1'b0;
-      check(!peak_done && peak_out == 0, "peak not cleared");
-      for (int beat = 0; beat < beats; beat++) begin
-        @(negedge clk);
-        peak_valid_in = $urandom_range(0, 1);
-        peak_last = 1'b0;
-        for (int sample = 0; sample < BeatSamples; sample ++) begin
-          peak_samples[sample].i = SampleWidth'($urandom);
-          peak_samples[sample].q = ($urandom_range(0, 7) == 0) ? 16'sh8000 : SampleWidth'($urandom);
-          if (peak_valid_in) begin
-            if ($signed(
-                    peak_samples[sample].i
-                ) < 0 ? -int'(peak_samples[sample].i) > peak : int'(peak_samples[sample].i) > peak)
-              peak = $signed(
-                  peak_samples[sample].i
-              ) < 0 ? -int'(peak_samples[sample].i) : int'(peak_samples[sample].i);
-            if ($signed(
-                    peak_samples[sample].q
-                ) < 0 ? -int'(peak_samples[sample].q) > peak : int'(peak_samples[sample].q) > peak)
-              peak = $signed(
-                  peak_samples[sample].q
-              ) < 0 ? -int'(peak_samples[sample].q) : int'(peak_samples[sample].q);
-          end
-        end
-        if (beat == beats - 1) begin
-          peak_valid_in = 1'b1;
-          peak_last = 1'b1;
-          for (int sample = 0; sample < BeatSamples; sample ++) begin
-            if ((peak_samples[sample].i < 0 ? -int'(peak_samples[sample].i) :
-                int'(peak_samples[sample].i)) > peak)
-              peak = peak_samples[sample].i < 0 ? -int'(peak_samples[sample].i) :
-                  int'(peak_samples[sample].i);
-            if ((peak_samples[sample].q < 0 ? -int'(peak_samples[sample].q) :
-                int'(peak_samples[sample].q)) > peak)
-              peak = peak_samples[sample].q < 0 ? -int'(peak_samples[sample].q) :
-                  int'(peak_samples[sample].q);
-          end
-        end
-        @(posedge clk);
-        #0.1;
-        check(!peak_done, "done before the last beat");
+      peak_valid_in = (beat < beats) && ($urandom_range(0, 3) != 0);
+      peak_last = ($urandom_range(0, 7) == 0);
+      if (beat == beats - 1) begin
+        peak_valid_in = 1'b1;
+        peak_last = 1'b1;
       end
-      @(negedge clk);
-      peak_valid_in = 1'b0;
-      peak_last = 1'b0;
-      for (int wait_cycles = 0; wait_cycles < PeakStages - 1; wait_cycles++) begin
-        @(posedge clk);
-        #0.1;
-        check(!peak_done, "done too early");
+      for (int sample = 0; sample < BeatSamples; sample ++) begin
+        peak_samples[sample].i = ($urandom_range(0, 15) == 0) ? 16'sh8000 :
+            SampleWidth'($urandom) >>> $urandom_range(0, 15);
+        peak_samples[sample].q = ($urandom_range(0, 7) == 0) ? 16'sh8000 :
+            SampleWidth'($urandom) >>> $urandom_range(0, 15);
+      end
+      if (peak_valid_in) begin
+        for (int sample = 0; sample < BeatSamples; sample ++) begin
+          if (magnitude(peak_samples[sample].i) > open_peak) begin
+            open_peak = magnitude(peak_samples[sample].i);
+          end
+          if (magnitude(peak_samples[sample].q) > open_peak) begin
+            open_peak = magnitude(peak_samples[sample].q);
+          end
+        end
+        if (peak_last) begin
+          expected_queue.push_back(open_peak);
+          pending.push_back(cycle + PeakStages + 1);
+          open_peak = 0;
+        end
       end
       @(posedge clk);
       #0.1;
-      check(peak_done, "done missing after the last beat");
-      check(int'(peak_out) == peak, $sformatf("peak %0d, expected %0d", peak_out, peak));
+      if (peak_done) begin
+        check(expected_queue.size() > 0, "peak without a finished job");
+        if (expected_queue.size() > 0) begin
+          check(int'(peak_out) == expected_queue[0], $sformatf(
+                "peak %0d, expected %0d", peak_out, expected_queue[0]));
+          check(pending[0] == cycle, $sformatf("peak latency, due at %0d", pending[0]));
+          void'(expected_queue.pop_front());
+          void'(pending.pop_front());
+        end
+      end else if (pending.size() > 0) begin
+        check(pending[0] != cycle, "peak missing after the last beat");
+      end
     end
+    check(expected_queue.size() == 0, "finished jobs without a peak");
+    peak_valid_in = 1'b0;
+    peak_last = 1'b0;
   endtask
 
   task automatic reset_all();
     range_valid_in = 1'b0;
     range_last = 1'b0;
     shift_valid_in = 1'b0;
-    peak_clear = 1'b0;
     peak_valid_in = 1'b0;
     peak_last = 1'b0;
     rst_ni = 1'b0;
@@ -323,13 +313,13 @@ module tb_parts;
     repeat (4) begin
       @(posedge clk);
       #0.1;
-      check(!peak_done && peak_out == 0, "peak unit not clear after reset");
+      check(!peak_done, "peak unit done after reset");
     end
 
     run_range(3000);
     word_scale = 0;
     run_shift(4000);
-    run_peak(200);
+    run_peak(4000);
 
     // again from a fresh reset in the middle of a pass
     fork
