@@ -1,7 +1,7 @@
 TOP_BUILD ?= build/top
 TOP_BIN := $(TOP_BUILD)/Vppl_tb_top
 TOP_JOBS ?= 8
-TOP_BUILD_JOBS ?= 0
+TOP_BUILD_JOBS ?= 4
 TOP_TB_FILES := \
 	dv/tb/ppl_ref_pkg.sv \
 	dv/tb/ppl_tb_if.sv \
@@ -15,6 +15,13 @@ TOP_FILE_CASE := dv/tests/cases/file_jobs.txt
 
 # test:seed, one run each, longest first
 TOP_CASES := \
+	dynamic_stress:117 \
+	modes:118 \
+	modes:218 \
+	strides:119 \
+	strides:219 \
+	fence:120 \
+	fence:220 \
 	precoding_corners:115 \
 	precoding_sizes:116 \
 	precoding_sizes:216 \

@@ -640,22 +640,20 @@ module ppl_model_tb;
     check_code("fixed 128, field 3 set", with_field(desc, 201, 3, 1), 0, ErrorSchedule);
     check_code("fixed 128, field 7 set", with_field(desc, 213, 3, 4), 0, ErrorSchedule);
     check_code("fixed 128, fields 0 to 2 and OUT_SHIFT", with_field(
-               with_field(desc, 192, 9, 64'o777), 216, 4, 15), 0, ErrorNotSupported);
-    check_code("fixed 4096, field 3 set", with_field(with_field(desc, 0, 4, 12), 201, 3, 7), 0,
-               ErrorNotSupported);
+               with_field(desc, 192, 9, 64'o777), 216, 4, 15), 0, 0);
+    check_code("fixed 4096, field 3 set", with_field(with_field(desc, 0, 4, 12), 201, 3, 7), 0, 0);
     check_code("fixed 4096, field 4 set", with_field(with_field(desc, 0, 4, 12), 204, 3, 1), 0,
                ErrorSchedule);
     check_code("fixed 12, field 2 set", with_field(
                with_field(with_field(desc, 0, 4, 2), 4, 3, 1), 198, 3, 1), 0, ErrorSchedule);
     check_code("fixed 12, field 1 set", with_field(
-               with_field(with_field(desc, 0, 4, 2), 4, 3, 1), 195, 3, 1), 0, ErrorNotSupported);
+               with_field(with_field(desc, 0, 4, 2), 4, 3, 1), 195, 3, 1), 0, 0);
     check_code("fixed 2916, field 6 set", with_field(
-               with_field(with_field(desc, 0, 4, 2), 4, 3, 6), 210, 3, 1), 0, ErrorNotSupported);
+               with_field(with_field(desc, 0, 4, 2), 4, 3, 6), 210, 3, 1), 0, 0);
     check_code("fixed 2916, field 7 set", with_field(
                with_field(with_field(desc, 0, 4, 2), 4, 3, 6), 213, 3, 1), 0, ErrorSchedule);
     check_code("unscaled ignores word 6", with_field(
-               with_field(good, 13, 2, 64'(ModeUnscaled)), 192, 32, 64'hffff_ffff), 0,
-               ErrorNotSupported);
+               with_field(good, 13, 2, 64'(ModeUnscaled)), 192, 32, 64'hffff_ffff), 0, 0);
     check_code("schedule before stride", with_field(with_field(desc, 220, 1, 1), 160, 16, 0), 0,
                ErrorSchedule);
 
@@ -673,7 +671,7 @@ module ppl_model_tb;
     check_code("output ends at 2^40 - 1", with_field(good, 96, 64, top - 512), 0, 0);
     check_code("output ends at 2^40 + 15", with_field(good, 96, 64, top - 496), 0, ErrorAddress);
     check_code("stride 5 input ends at 2^40 - 1", with_field(
-               with_field(good, 32, 64, top - 2544), 160, 16, 5), 0, ErrorNotSupported);
+               with_field(good, 32, 64, top - 2544), 160, 16, 5), 0, 0);
     check_code("stride 5 input ends at 2^40 + 15", with_field(
                with_field(good, 32, 64, top - 2528), 160, 16, 5), 0, ErrorAddress);
     check_code("stride 5 output ends at 2^40 + 15", with_field(
@@ -681,35 +679,30 @@ module ppl_model_tb;
     check_code("SRC bit 63", with_field(good, 95, 1, 1), 0, ErrorAddress);
     check_code("SRC near 2^64", with_field(good, 32, 64, 64'hffff_ffff_ffff_fff0), 0, ErrorAddress);
     check_code("DST at 2^40", with_field(good, 96, 64, top), 0, ErrorAddress);
-    check_code("address before limitation", with_field(with_field(good, 15, 1, 1), 96, 64, top), 0,
+    check_code("fenced, DST at 2^40", with_field(with_field(good, 15, 1, 1), 96, 64, top), 0,
                ErrorAddress);
 
-    // current limitations
+    // every legal descriptor runs
     check_code("precoding 12", with_field(with_field(good, 0, 4, 2), 4, 3, 1), 0, 0);
     check_code("precoding 3240", with_field(with_field(with_field(good, 0, 4, 3), 4, 3, 4), 8, 2, 1
                ), 0, 0);
     check_code("precoding 12 fixed", with_field(
-               with_field(with_field(good, 0, 4, 2), 4, 3, 1), 13, 2, 64'(ModeFixed)), 0,
-               ErrorNotSupported);
+               with_field(with_field(good, 0, 4, 2), 4, 3, 1), 13, 2, 64'(ModeFixed)), 0, 0);
     check_code("precoding 12 at SRC_STRIDE 3", with_field(
-               with_field(with_field(good, 0, 4, 2), 4, 3, 1), 160, 16, 3), 0, ErrorNotSupported);
-    check_code("fixed", with_field(good, 13, 2, 64'(ModeFixed)), 0, ErrorNotSupported);
-    check_code("unscaled", with_field(good, 13, 2, 64'(ModeUnscaled)), 0, ErrorNotSupported);
-    check_code("SRC_STRIDE 2", with_field(good, 160, 16, 2), 0, ErrorNotSupported);
-    check_code("DST_STRIDE 65535", with_field(good, 176, 16, 65535), 0, ErrorNotSupported);
-    check_code("FENCE", with_field(good, 15, 1, 1), 0, ErrorNotSupported);
-
-    // limitations lifted
-    model.honour_limitations = 1'b0;
-    check_code("fixed, limitations lifted", with_field(good, 13, 2, 64'(ModeFixed)), 0, 0);
-    check_code("unscaled, limitations lifted", with_field(good, 13, 2, 64'(ModeUnscaled)), 0, 0);
-    check_code("SRC_STRIDE 2, limitations lifted", with_field(good, 160, 16, 2), 0, 0);
-    check_code("FENCE, limitations lifted", with_field(good, 15, 1, 1), 0, 0);
-    check_code("precoding, limitations lifted", with_field(with_field(good, 0, 4, 2), 4, 3, 1), 0,
-               0);
-    check_code("precoding unscaled, limitations lifted", with_field(
+               with_field(with_field(good, 0, 4, 2), 4, 3, 1), 160, 16, 3), 0, 0);
+    check_code("fixed", with_field(good, 13, 2, 64'(ModeFixed)), 0, 0);
+    check_code("unscaled", with_field(good, 13, 2, 64'(ModeUnscaled)), 0, 0);
+    check_code("SRC_STRIDE 2", with_field(good, 160, 16, 2), 0, 0);
+    check_code("DST_STRIDE 65535", with_field(good, 176, 16, 65535), 0, 0);
+    check_code("SRC_STRIDE 65535 at the top", with_field(
+               with_field(good, 160, 16, 65535), 32, 64, top - 4 * 127 * 65535 - 12), 0, 0);
+    check_code("SRC_STRIDE 65535 past the top", with_field(
+               with_field(good, 160, 16, 65535), 32, 64, top - 4 * 127 * 65535 + 4), 0,
+               ErrorAddress);
+    check_code("FENCE", with_field(good, 15, 1, 1), 0, 0);
+    check_code("precoding unscaled", with_field(
                with_field(with_field(good, 0, 4, 5), 4, 3, 2), 13, 2, 64'(ModeUnscaled)), 0, 0);
-    check_code("precoding 2916 fixed, limitations lifted", with_field(
+    check_code("precoding 2916 fixed", with_field(
                with_field(
                    with_field(with_field(good, 0, 4, 2), 4, 3, 6), 13, 2, 64'(ModeFixed)
                ),
@@ -717,9 +710,8 @@ module ppl_model_tb;
                21,
                64'o1234567
                ), 0, 0);
-    check_code("fixed schedule, limitations lifted", with_field(
+    check_code("fixed 128, field 3 set", with_field(
                with_field(good, 13, 2, 64'(ModeFixed)), 201, 3, 1), 0, ErrorSchedule);
-    model.honour_limitations = 1'b1;
   endtask
 
   // the fft reference against the direct dft, once per size and direction
@@ -1087,6 +1079,105 @@ module ppl_model_tb;
     end
   endtask
 
+  // Only leg 0 of every butterfly is nonzero for an impulse at sample 0, so each pass maps the
+  // common value v to rnd(f * sat_18(sh(v, s)), h), with f = 2 for radix 3 and 4 for radix 5.
+  function automatic longint impulse_value(job_size_t shape, int mode, bit [23:0] shifts,
+                                           longint value, output int gain);
+    int radices[$];
+    int shift;
+    int factor;
+    int store;
+    gain = 0;
+    if (shape.p2 % 3 == 1) radices.push_back(2);
+    if (shape.p2 % 3 == 2) radices.push_back(4);
+    for (int p = 0; p < shape.p2 / 3; p++) radices.push_back(8);
+    for (int p = 0; p < shape.p3; p++) radices.push_back(3);
+    for (int p = 0; p < shape.p5; p++) radices.push_back(5);
+    foreach (radices[p]) begin
+      shift  = (mode == ModeFixed) ? int'(shifts[3*p+:3]) : 0;
+      factor = (radices[p] == 3) ? 2 : (radices[p] == 5) ? 4 : 1;
+      case (radices[p])
+        2: store = 0;
+        4: store = (mode == ModeFixed) ? 1 : 0;
+        8: store = (mode == ModeFixed) ? 2 : 0;
+        3: store = (mode == ModeFixed) ? 2 : 1;
+        default: store = (mode == ModeFixed) ? 3 : 2;
+      endcase
+      if (mode == ModeFixed) gain += shift + ((radices[p] == 8) ? 2 : (radices[p] == 2) ? 0 : 1);
+      value = ppl_ref_model::sh(value, shift);
+      if (value > 131071) value = 131071;
+      if (value < -131072) value = -131072;
+      value = ppl_ref_model::rnd(factor * value, store);
+    end
+    return value;
+  endfunction
+
+  // fixed schedules of every length against the impulse closed form
+  task automatic run_impulse_schedules();
+    bit [31:0] samples[];
+    bit [255:0] desc;
+    bit [23:0] shifts;
+    ppl_ref_result result;
+    longint want_i;
+    longint want_q;
+    int gain;
+    int out_shift;
+    int mode;
+    int bad;
+    string name;
+    foreach (sizes[s]) begin
+      for (int trial = 0; trial < 4; trial++) begin
+        random_state = 64'h9000 + 64'(s * 4 + trial);
+        mode = (trial == 3) ? ModeUnscaled : ModeFixed;
+        shifts = '0;
+        for (int p = 0; p < pass_total(sizes[s]); p++)
+        shifts[3*p+:3] = 3'(below(trial == 0 ? 2 : 8));
+        out_shift = below(trial == 0 ? 2 : 16);
+        samples   = new[points(sizes[s])];
+        foreach (samples[n]) samples[n] = 0;
+        samples[0] = pack_sample(below(65536) - 32768, below(65536) - 32768);
+        desc = with_field(job_desc(sizes[s], 1'(trial % 2)), 13, 2, 64'(mode));
+        desc = with_field(with_field(desc, 192, 24, 64'(shifts)), 216, 4, 64'(out_shift));
+        result = model.predict(desc, 1'b0, samples);
+
+        want_i = impulse_value(sizes[s], mode, shifts, longint'(signed'(samples[0][15:0])), gain);
+        want_q = impulse_value(sizes[s], mode, shifts, longint'(signed'(samples[0][31:16])), gain);
+        if (mode == ModeUnscaled) out_shift = 0;
+        want_i = ppl_ref_model::sh(want_i, out_shift);
+        want_q = ppl_ref_model::sh(want_q, out_shift);
+        if (want_i > 32767) want_i = 32767;
+        if (want_q > 32767) want_q = 32767;
+        bad = 0;
+        foreach (result.out[k]) begin
+          if (result.out[k] != {16'(want_q), 16'(want_i)}) bad++;
+        end
+        name = job_name(
+            $sformatf(
+                "%s impulse, shifts %0o out %0d",
+                (mode == ModeFixed) ? "fixed" : "unscaled",
+                shifts,
+                out_shift
+            ),
+            sizes[s],
+            1'(trial % 2)
+        );
+        check(
+            result.error == 0 && bad == 0 && result.exponent == gain + out_shift &&
+              result.sat_count == 0,
+            $sformatf(
+            "%s: %0d bins differ from (%0d, %0d), e %0d (expected %0d), SAT_COUNT %0d",
+            name,
+            bad,
+            want_i,
+            want_q,
+            result.exponent,
+            gain + out_shift,
+            result.sat_count
+            ));
+      end
+    end
+  endtask
+
   // fixed and unscaled arithmetic
   task automatic run_fixed_and_unscaled();
     bit [31:0] samples[];
@@ -1099,7 +1190,6 @@ module ppl_model_tb;
     int expected_exponent;
     int out_shift;
     string name;
-    model.honour_limitations = 1'b0;
     $display("fixed and unscaled modes");
     $display("     N  direction  unscaled SQNR dB  fixed SQNR dB  unscaled full-scale SAT_COUNT");
     foreach (sizes[s]) begin
@@ -1206,7 +1296,6 @@ module ppl_model_tb;
         samples
     );
     check(result.sat_count > 0, $sformatf("unscaled dc N=3240 SAT_COUNT %0d", result.sat_count));
-    model.honour_limitations = 1'b1;
   endtask
 
   // file mode for the accuracy harness, one "job P2 P3 P5 INVERSE" line and N sample lines a job
@@ -1277,6 +1366,7 @@ module ppl_model_tb;
     run_gaussian();
     run_tones();
     run_fixed_and_unscaled();
+    run_impulse_schedules();
     $display("lowest gaussian SQNR %0.2f dB at powers of two, %0.2f dB at precoding sizes",
              worst_gaussian[0], worst_gaussian[1]);
     $display("lowest bin-centred tone SQNR %0.2f dB", worst_tone);

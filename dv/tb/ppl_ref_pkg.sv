@@ -87,10 +87,6 @@ package ppl_ref_pkg;
   endclass
 
   class ppl_ref_model;
-    // Clear to run the fixed and unscaled arithmetic and to ignore the stride and
-    // fence limitations.
-    bit honour_limitations = 1;
-
     longint twiddle_re[TwiddlePoints];
     longint twiddle_im[TwiddlePoints];
     longint twiddle3_re[Table3Points];
@@ -234,12 +230,6 @@ package ppl_ref_pkg;
       if (fields.src[3:0] != 0 || fields.dst[3:0] != 0) return ErrorAddress;
       if (span_too_high(fields.src, fields.src_stride, size)) return ErrorAddress;
       if (span_too_high(fields.dst, fields.dst_stride, size)) return ErrorAddress;
-
-      if (honour_limitations) begin
-        if (fields.mode != ModeDynamic) return ErrorNotSupported;
-        if (fields.src_stride != 1 || fields.dst_stride != 1) return ErrorNotSupported;
-        if (fields.fence) return ErrorNotSupported;
-      end
 
       return ErrorNone;
     endfunction

@@ -19,6 +19,8 @@ class ppl_tb_gen;
   ppl_tb_alloc alloc;
   real sigma = 5792.6;
   real sigma_low = 90.5;
+  int unsigned tone_bin = 1;
+  bit tone_inverse;
   bit ignored_bits = 1;
   int unsigned precoding_pct = 50;
   ppl_tb_size_q ofdm_sizes;
@@ -38,10 +40,15 @@ class ppl_tb_gen;
   endfunction
 
   function ppl_tb_job legal_size(ppl_tb_size_t size, bit inverse, string stimulus = "gauss",
-                                 longint unsigned room = 0);
-    ppl_tb_job   job = new();
+                                 longint unsigned room = 0, int unsigned src_stride = 1,
+                                 int unsigned dst_stride = 1);
+    ppl_tb_job job = new();
     int unsigned points = int'(ppl_tb_sizes::points(size));
+    longint unsigned src_room = 4 * longint'(points) * src_stride + 64;
+    longint unsigned dst_room = 4 * longint'(points) * dst_stride + 64;
     if (room == 0) room = 8 * points;
+    if (src_room < room) src_room = room;
+    if (dst_room < room) dst_room = room;
     job.desc = '0;
     job.desc.p2 = size.p2;
     job.desc.p3 = size.p3;
@@ -49,10 +56,10 @@ class ppl_tb_gen;
     job.desc.inverse = inverse;
     job.desc.mode = ModeDynamic;
     job.desc.tag = 16'(rng.next());
-    job.desc.src_stride = 1;
-    job.desc.dst_stride = 1;
-    job.desc.src_addr = alloc.take(room, rng.range(0, 15));
-    job.desc.dst_addr = alloc.take(room, rng.range(0, 15));
+    job.desc.src_stride = 16'(src_stride);
+    job.desc.dst_stride = 16'(dst_stride);
+    job.desc.src_addr = alloc.take(src_room, rng.range(0, 15));
+    job.desc.dst_addr = alloc.take(dst_room, rng.range(0, 15));
 
     // bits the engine must ignore in dynamic mode
     if (ignored_bits && rng.chance(50)) begin
@@ -63,8 +70,54 @@ class ppl_tb_gen;
       job.desc.reserved = 32'(rng.next());
     end
     fill(job, stimulus);
-    mem.fill(job.desc.dst_addr, points, 32'hDEAD_BEEF);
+    prepare_output(job);
     return job;
+  endfunction
+
+  // a legal job at random strides, with every stride class about equally likely
+  function ppl_tb_job strided(ppl_tb_size_t size, bit inverse, string stimulus = "gauss");
+    return legal_size(size, inverse, stimulus, 0, random_stride(), random_stride());
+  endfunction
+
+  function int unsigned random_stride();
+    case (rng.range(
+        0, 4
+    ))
+      0: return 1;
+      1: return rng.range(2, 4);
+      2: return rng.range(5, 40);
+      3: return rng.range(41, 4096);
+      default: return rng.range(60000, 65535);
+    endcase
+  endfunction
+
+  // Output samples start as DEAD_BEEF. Words that share a beat with a sample, or sit right
+  // after one, become guards that no write may touch.
+  function void prepare_output(ppl_tb_job job);
+    longint unsigned pitch = 4 * longint'(job.desc.dst_stride);
+    longint unsigned top = longint'(1) << AddrWidth;
+    longint unsigned candidates[$];
+    job.guards.delete();
+    if (job.desc.dst_stride == 0 || job.dst_end() > top) return;
+    for (int unsigned k = 0; k < job.span_size(); k++) begin
+      longint unsigned addr = job.dst_sample_addr(k);
+      mem.write_word(addr, 32'hDEAD_BEEF);
+      mem.forget_offers(addr, 1);
+      if (pitch == 4) continue;
+      for (int w = 0; w < 4; w++) candidates.push_back((addr & ~longint'(15)) + 4 * w);
+      candidates.push_back(addr + 4);
+    end
+    if (job.dst_low() >= 4) candidates.push_back(job.dst_low() - 4);
+    if (job.dst_high() < top) candidates.push_back(job.dst_high());
+    foreach (candidates[c]) begin
+      longint unsigned addr = candidates[c];
+      bit sample = addr >= job.dst_low() && addr < job.dst_high() &&
+          (addr - job.dst_low()) % pitch == 0;
+      if (sample || job.guards.exists(addr)) continue;
+      job.guards[addr] = 32'h6A4D_0000 | 32'((addr >> 2) & 'hFFFF);
+      mem.write_word(addr, job.guards[addr]);
+      mem.forget_offers(addr, 1);
+    end
   endfunction
 
   // a legal size of either class, no larger than the limit
@@ -135,14 +188,45 @@ class ppl_tb_gen;
       "conjugate_pair": if (n == 0 || n == 64) sample.q = 16'sd16384;
       "conjugate_single": if (n == 0) sample.q = 16'sd16384;
       "zero": sample = '0;
+      "q_min": begin
+        sample.i = n[0] ? -16'sd32768 : 16'sd32767;
+        sample.q = -16'sd32768;
+      end
+      "tone_max", "tone_sign": begin
+        real angle = 2.0 * 3.14159265358979323846 * real'((longint'(n) * tone_bin) % size) /
+            real'(size);
+        real re = $cos(angle);
+        real im = tone_inverse ? -$sin(angle) : $sin(angle);
+        if (stimulus == "tone_sign") begin
+          sample.i = (re >= 0.0) ? 16'sd32767 : -16'sd32768;
+          sample.q = (im >= 0.0) ? 16'sd32767 : -16'sd32768;
+        end else begin
+          sample.i = 16'($rtoi(re * 32767.0 + ((re >= 0.0) ? 0.5 : -0.5)));
+          sample.q = 16'($rtoi(im * 32767.0 + ((im >= 0.0) ? 0.5 : -0.5)));
+        end
+      end
+      "pair_max": begin
+        sample.i = (n % 2 == 0) ? 16'sd32767 : -16'sd32768;
+        sample.q = (n % 3 == 0) ? 16'sd32767 : -16'sd32768;
+      end
       default: $fatal(1, "unknown stimulus %s", stimulus);
     endcase
     return sample;
   endfunction
 
+  // words between strided input samples hold noise the engine must not pick up
   function void fill(ppl_tb_job job, string stimulus);
     int unsigned size = job.span_size();
+    longint unsigned stride = job.desc.src_stride;
     job.stimulus = stimulus;
+    if (stride > 1 && stride <= 4) begin
+      for (longint unsigned addr = job.src_low(); addr < job.src_end(); addr += 4)
+      mem.write_word(addr, 32'(rng.next()));
+    end else if (stride > 4) begin
+      for (int unsigned n = 0; n < size; n++)
+      for (int w = 0; w < 4; w++)
+      mem.write_word((job.src_sample_addr(n) & ~longint'(15)) + 4 * w, 32'(rng.next()));
+    end
     for (int unsigned n = 0; n < size; n++)
     mem.write_word(job.src_sample_addr(n), stimulus_sample(stimulus, n, size));
   endfunction
@@ -161,7 +245,7 @@ class ppl_tb_gen;
     job.desc.schedule[27:24] = 4'(rng.range(0, 15));
   endfunction
 
-  // a descriptor that fails a check, or needs a feature not yet built
+  // a descriptor that fails a check, or uses a mode, stride or fence on a small job
   function ppl_tb_job rejected(string kind);
     ppl_tb_job   job = legal(rng.range(7, 9), rng.chance(50), "uniform", 8 * MaxN);
     int unsigned passes;
@@ -198,6 +282,36 @@ class ppl_tb_gen;
       "high_dst": job.desc.dst_addr = (longint'(1) << AddrWidth) - 4 * job.full_size() + 16;
       "wild_src": job.desc.src_addr[40+rng.range(0, 23)] = 1;
       "wild_dst": job.desc.dst_addr[40+rng.range(0, 23)] = 1;
+      "size_p2_six": resize(job, ppl_tb_sizes::make(6));
+      "size_p2_zero": resize(job, ppl_tb_sizes::make(0, rng.range(1, 5), rng.range(0, 2)));
+      "size_20": resize(job, ppl_tb_sizes::make(2, 0, 1));
+      "size_640": resize(job, ppl_tb_sizes::make(7, 0, 1));
+      "size_6480": resize(job, ppl_tb_sizes::make(4, 4, 1));
+      "size_3888": resize(job, ppl_tb_sizes::make(4, 5));
+      "precoding_stride_zero": begin
+        resize(job, random_precoding_size());
+        if (rng.chance(50)) job.desc.src_stride = 0;
+        else job.desc.dst_stride = 0;
+      end
+      "precoding_misaligned": begin
+        resize(job, random_precoding_size());
+        job.desc.dst_addr += 4 * rng.range(1, 3);
+      end
+      "precoding_schedule_reserved": begin
+        resize(job, random_precoding_size());
+        fixed_schedule(job);
+        job.desc.schedule_reserved = 4'(rng.range(1, 15));
+      end
+      "stride_high_src": begin
+        job.desc.src_stride = 16'(rng.range(5, 65535));
+        job.desc.src_addr = (((longint'(1) << AddrWidth) - 4 * (job.full_size() - 1) *
+                              job.desc.src_stride) | 15) + 1;
+      end
+      "stride_high_dst": begin
+        job.desc.dst_stride = 65535;
+        job.desc.dst_addr = (((longint'(1) << AddrWidth) - 4 * (job.full_size() - 1) * 65535) | 15) +
+            1;
+      end
       "size_p2_one": resize(job, ppl_tb_sizes::make(1, rng.range(1, 5), rng.range(0, 2)));
       "size_3456": resize(job, ppl_tb_sizes::make(7, 3));
       "size_3600": resize(job, ppl_tb_sizes::make(4, 2, 2));
@@ -276,6 +390,7 @@ class ppl_tb_gen;
       default: $fatal(1, "unknown rejection %s", kind);
     endcase
     job.stimulus = kind;
+    prepare_output(job);
     return job;
   endfunction
 
@@ -285,8 +400,7 @@ class ppl_tb_gen;
     longint unsigned top = (longint'(1) << AddrWidth) - 4 * job.full_size();
     if (output_side) begin
       job.desc.dst_addr = top;
-      mem.fill(top, job.full_size(), 32'hDEAD_BEEF);
-      mem.forget_offers(top, job.full_size());
+      prepare_output(job);
     end else begin
       job.desc.src_addr = top;
       fill(job, "gauss");
@@ -295,3 +409,4 @@ class ppl_tb_gen;
     return job;
   endfunction
 endclass
+

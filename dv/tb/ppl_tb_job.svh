@@ -88,6 +88,8 @@ class ppl_tb_job;
   bit drain_error;
   bit record_error;
   bit record_written;
+  bit record_acked;
+  bit load_started;
   bit abandoned;
   bit completed;
   longint unsigned load_error_cycle;
@@ -95,6 +97,10 @@ class ppl_tb_job;
   int unsigned read_beats;
   longint unsigned next_read;
   longint unsigned next_write;
+  int unsigned next_read_sample;
+  int unsigned next_write_sample;
+  longint unsigned first_ar_cycle;
+  bit [31:0] guards[longint unsigned];
   int unsigned out_aw_beats;
   int unsigned out_b_beats;
 
@@ -146,6 +152,15 @@ class ppl_tb_job;
     return desc.dst_addr + 4 * longint'(span_size() - 1) * stride + 4;
   endfunction
 
+  // spans rounded out to whole beats
+  function longint unsigned src_end();
+    return ((src_high() + 15) >> 4) << 4;
+  endfunction
+
+  function longint unsigned dst_end();
+    return ((dst_high() + 15) >> 4) << 4;
+  endfunction
+
   function longint unsigned src_sample_addr(int unsigned n);
     return desc.src_addr + 4 * longint'(n) * desc.src_stride;
   endfunction
@@ -175,8 +190,6 @@ class ppl_tb_job;
     if (desc.src_addr[3:0] != 0 || desc.dst_addr[3:0] != 0) return ErrAddress;
     if (last_byte_out_of_range(desc.src_addr, n, desc.src_stride)) return ErrAddress;
     if (last_byte_out_of_range(desc.dst_addr, n, desc.dst_stride)) return ErrAddress;
-    if (desc.mode != ModeDynamic) return ErrNotSupported;
-    if (desc.src_stride != 1 || desc.dst_stride != 1 || desc.fence) return ErrNotSupported;
     return ErrNone;
   endfunction
 
@@ -196,18 +209,33 @@ class ppl_tb_job;
     return may_read() && !load_error;
   endfunction
 
-  function int unsigned beats();
-    return span_size() / BeatSamples;
+  // client beats of a load or an output at the given stride
+  function int unsigned beats_at(int unsigned stride);
+    longint unsigned n = span_size();
+    if (stride >= 5) return int'(n);
+    return int'(((n - 1) * stride + 1 + BeatSamples - 1) / BeatSamples);
+  endfunction
+
+  function int unsigned in_beats();
+    return beats_at(desc.src_stride);
+  endfunction
+
+  function int unsigned out_beats();
+    return beats_at(desc.dst_stride);
   endfunction
 
   function string describe();
+    string fenced = desc.fence ? ", fenced" : ", unfenced";
     return $sformatf(
-        "job %0d (index %0d, size %0d, %s, mode %0d, tag 0x%04h, %s)",
+        "job %0d (index %0d, size %0d, %s, mode %0d, strides %0d/%0d%s, tag 0x%04h, %s)",
         number,
         index,
         full_size(),
         desc.inverse ? "inverse" : "forward",
         int'(desc.mode),
+        desc.src_stride,
+        desc.dst_stride,
+        fenced,
         desc.tag,
         stimulus
     );

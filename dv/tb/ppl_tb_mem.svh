@@ -78,6 +78,7 @@ class ppl_tb_mem;
   bit w_fire;
   bit r_fire;
   bit b_fire;
+  longint unsigned ar_presented;
 
   bit trace;
 
@@ -213,6 +214,9 @@ class ppl_tb_mem;
         ppl_tb_log::error("axi: W dropped or changed before WREADY");
     end
 
+    // cycle a burst first appears on AR, counted like the commit that accepts it
+    if (req.ar_valid && !(previous_req.ar_valid && !ar_fire)) ar_presented = vif.cycle + 1;
+
     ar_fire = req.ar_valid && rsp.ar_ready;
     aw_fire = req.aw_valid && rsp.aw_ready;
     w_fire = req.w_valid && rsp.w_ready;
@@ -291,7 +295,7 @@ class ppl_tb_mem;
       if (reads.size() > DefaultCfg.max_reads)
         ppl_tb_log::error($sformatf("axi: %0d read bursts outstanding", reads.size()));
       if (reads.size() > max_reads_seen) max_reads_seen = reads.size();
-      if (sb != null) sb.on_ar(burst.addr, burst.len, cycle);
+      if (sb != null) sb.on_ar(burst.addr, burst.len, cycle, ar_presented);
     end
 
     if (r_fire) begin

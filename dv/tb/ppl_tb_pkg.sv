@@ -6,8 +6,8 @@ package ppl_tb_pkg;
   localparam int unsigned ResetAssertSkew = 3;
   localparam int unsigned ResetReleaseSkew = 1;
 
-  // cycles an engine may take to stop reading after an R error of its load
-  localparam longint unsigned LoadStopGrace = 16;
+  // cycles after an R error beat within which a job may still present a new read burst
+  localparam longint unsigned LoadStopCycles = 2;
 
   typedef class ppl_tb_scoreboard;
 

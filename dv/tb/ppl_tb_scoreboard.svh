@@ -70,7 +70,7 @@ class ppl_tb_scoreboard;
     foreach (all_jobs[k]) begin
       ppl_tb_job job = all_jobs[k];
       if (job.abandoned || job.completed) continue;
-      if (low < job.src_high() && high > job.src_low()) return job;
+      if (low < job.src_end() && high > job.src_low()) return job;
     end
     return null;
   endfunction
@@ -79,13 +79,14 @@ class ppl_tb_scoreboard;
     foreach (all_jobs[k]) begin
       ppl_tb_job job = all_jobs[k];
       if (job.abandoned || job.completed) continue;
-      if (low < job.dst_high() && high > job.dst_low()) return job;
+      if (low < job.dst_end() && high > job.dst_low()) return job;
     end
     return null;
   endfunction
 
   // bus hooks
-  function void on_ar(longint unsigned addr, int unsigned len, longint unsigned cycle);
+  function void on_ar(longint unsigned addr, int unsigned len, longint unsigned cycle,
+                      longint unsigned presented);
     longint unsigned high = addr + 16 * longint'(len + 1);
     ppl_tb_job job;
     if (addr >= dring_base && addr < dring_end()) begin
@@ -113,7 +114,7 @@ class ppl_tb_scoreboard;
                         "read of 0x%010h len %0d outside every ring and active source", addr, len));
       return;
     end
-    if (high > job.src_high() || addr < job.src_low())
+    if (high > job.src_end() || addr < job.src_low())
       ppl_tb_log::error(
           $sformatf(
           "%s: read burst 0x%010h len %0d leaves the source span", job.describe(), addr, len));
@@ -123,29 +124,65 @@ class ppl_tb_scoreboard;
       ppl_tb_log::error(
           $sformatf(
           "%s: read issued for a rejected job (code %0d)", job.describe(), job.final_error()));
-    if (job.load_error && cycle > job.load_error_cycle + LoadStopGrace)
+    if (job.load_error && presented > job.load_error_cycle + LoadStopCycles)
       ppl_tb_log::error($sformatf(
-                        "%s: read burst %0d cycles after the load error",
+                        "%s: read burst first presented %0d cycles after the load error",
                         job.describe(),
-                        cycle - job.load_error_cycle
+                        presented - job.load_error_cycle
                         ));
-    if (job.desc.src_stride == 1 && !burst_in_order(addr, len, job.next_read, job.src_high()))
+    if (!job.load_started) begin
+      job.first_ar_cycle = presented;
+      if (job.desc.fence) check_fence(job, presented);
+    end
+    job.load_started = 1;
+    if (!burst_in_order(
+            addr,
+            len,
+            job.desc.src_stride,
+            job.next_read,
+            job.src_end(),
+            job.src_sample_addr(
+                job.next_read_sample)
+        ))
       ppl_tb_log::error($sformatf(
                         "%s: read burst 0x%010h len %0d, expected the one at 0x%010h",
                         job.describe(),
                         addr,
                         len,
-                        job.next_read
+                        (job.desc.src_stride >= 5) ? job.src_sample_addr(
+                            job.next_read_sample
+                        ) : job.next_read
                         ));
     job.next_read = high;
+    job.next_read_sample++;
     job.read_beats += len + 1;
   endfunction
 
-  // stride-1 bursts go up through the span, each to the next 256-byte boundary
-  static function bit burst_in_order(longint unsigned addr, int unsigned len,
-                                     longint unsigned expected, longint unsigned span_end);
+  // a fenced load waits for the record response of every earlier job on the ring
+  function void check_fence(ppl_tb_job job, longint unsigned presented);
+    for (int unsigned k = 0; k < job.number; k++) begin
+      ppl_tb_job earlier = ring_jobs[k];
+      if (earlier.abandoned) continue;
+      if (!earlier.record_acked || earlier.record_b_cycle >= presented) begin
+        ppl_tb_log::error($sformatf(
+                          "%s: input read presented in cycle %0d before the record response of %s",
+                          job.describe(),
+                          presented,
+                          earlier.describe()
+                          ));
+        return;
+      end
+    end
+  endfunction
+
+  // Bursts go up through the span. Up to stride 4 each runs to the next 256-byte boundary
+  // or the span end, and from stride 5 each is the single beat of the next sample.
+  static function bit burst_in_order(longint unsigned addr, int unsigned len, int unsigned stride,
+                                     longint unsigned expected, longint unsigned span_end,
+                                     longint unsigned sample_addr);
     longint unsigned boundary = ((addr >> 8) + 1) << 8;
     longint unsigned burst_end = (boundary < span_end) ? boundary : span_end;
+    if (stride >= 5) return len == 0 && addr == (sample_addr & ~longint'(15));
     return addr == expected && addr + 16 * longint'(len + 1) == burst_end;
   endfunction
 
@@ -190,12 +227,12 @@ class ppl_tb_scoreboard;
       if (job.out_aw_beats != job.out_b_beats)
         ppl_tb_log::error(
             $sformatf("%s: record written before every output response returned", job.describe()));
-      if (job.may_write() && job.out_aw_beats != job.beats())
+      if (job.may_write() && job.out_aw_beats != job.out_beats())
         ppl_tb_log::error($sformatf(
                           "%s: record after %0d of %0d output beats",
                           job.describe(),
                           job.out_aw_beats,
-                          job.beats()
+                          job.out_beats()
                           ));
       job.record_written = 1;
       record_pending.push_back(job);
@@ -209,7 +246,7 @@ class ppl_tb_scoreboard;
           $sformatf("write of 0x%010h len %0d outside every ring and active output", addr, len));
       return;
     end
-    if (high > job.dst_high() || addr < job.dst_low())
+    if (high > job.dst_end() || addr < job.dst_low())
       ppl_tb_log::error(
           $sformatf(
           "%s: write burst 0x%010h len %0d leaves the output span", job.describe(), addr, len));
@@ -219,15 +256,26 @@ class ppl_tb_scoreboard;
           "%s: output written for a failed job (code %0d)", job.describe(), job.final_error()));
     if (job.record_written)
       ppl_tb_log::error($sformatf("%s: output written after its record", job.describe()));
-    if (job.desc.dst_stride == 1 && !burst_in_order(addr, len, job.next_write, job.dst_high()))
+    if (!burst_in_order(
+            addr,
+            len,
+            job.desc.dst_stride,
+            job.next_write,
+            job.dst_end(),
+            job.dst_sample_addr(
+                job.next_write_sample)
+        ))
       ppl_tb_log::error($sformatf(
                         "%s: write burst 0x%010h len %0d, expected the one at 0x%010h",
                         job.describe(),
                         addr,
                         len,
-                        job.next_write
+                        (job.desc.dst_stride >= 5) ? job.dst_sample_addr(
+                            job.next_write_sample
+                        ) : job.next_write
                         ));
     job.next_write = high;
+    job.next_write_sample++;
     job.out_aw_beats += len + 1;
   endfunction
 
@@ -238,6 +286,7 @@ class ppl_tb_scoreboard;
       if (record_pending.size() == 0) return;
       job = record_pending.pop_front();
       job.record_b_cycle = cycle;
+      job.record_acked = 1;
       job.record_error = resp != RespOkay;
       records_acked++;
       return;
@@ -253,6 +302,9 @@ class ppl_tb_scoreboard;
     bit record = addr >= cring_base && addr < cring_end();
     ppl_tb_job job = record ? null : find_dst(addr, addr + 16);
     for (int unsigned beat = 0; beat <= len; beat++) begin
+      if (strb[beat] == 0)
+        ppl_tb_log::error($sformatf(
+                          "write beat at 0x%010h with every strobe clear", addr + 16 * beat));
       for (int unsigned lane = 0; lane < 4; lane++) begin
         longint unsigned word = addr + 16 * beat + 4 * lane;
         logic [3:0] mask = strb[beat][4*lane+:4];
@@ -319,7 +371,7 @@ class ppl_tb_scoreboard;
     valid_result = code == ErrNone || code == ErrDrain;
     compare(who, "PHASE", record.phase, !number[cring_log2]);
     compare(who, "ERROR", record.error, code);
-    if (code != ErrFetch) compare(who, "TAG", record.tag, job.desc.tag);
+    compare(who, "TAG", record.tag, (code == ErrFetch) ? 16'h0 : job.desc.tag);
     compare(who, "DESC_INDEX", record.desc_index, job.index);
     compare(who, "EXPONENT", record.exponent, valid_result ? job.exponent : 0);
     compare(who, "PEAK", record.peak, valid_result ? job.peak : 0);
@@ -341,10 +393,12 @@ class ppl_tb_scoreboard;
 
   function void check_output(ppl_tb_job job, ppl_cpl_t record);
     int unsigned largest = 0;
-    if (job.read_beats != job.beats())
+    if (job.read_beats != job.in_beats())
       ppl_tb_log::error(
           $sformatf(
-          "%s: %0d input beats read, expected %0d", job.describe(), job.read_beats, job.beats()));
+          "%s: %0d input beats read, expected %0d", job.describe(), job.read_beats, job.in_beats()
+          ));
+    check_guards(job);
     for (int unsigned k = 0; k < job.span_size(); k++) begin
       longint unsigned addr = job.dst_sample_addr(k);
       longint unsigned key = addr >> 2;
@@ -393,6 +447,23 @@ class ppl_tb_scoreboard;
           ));
   endfunction
 
+  // words between output samples keep their fill, and nothing was offered there
+  function void check_guards(ppl_tb_job job);
+    foreach (job.guards[addr]) begin
+      if (mem.offered(addr) != 0 || mem.read_word(addr) != job.guards[addr]) begin
+        ppl_tb_log::error($sformatf(
+                          "%s: word 0x%010h between output samples changed to 0x%08h",
+                          job.describe(),
+                          addr,
+                          mem.read_word(
+                              addr
+                          )
+                          ));
+        return;
+      end
+    end
+  endfunction
+
   static function int unsigned magnitude(logic signed [15:0] value);
     return (value < 0) ? int'(-int'(value)) : int'(value);
   endfunction
@@ -403,6 +474,7 @@ class ppl_tb_scoreboard;
       ppl_tb_log::error(
           $sformatf("%s: %0d input beats read for a rejected job", job.describe(), job.read_beats));
     if (job.dst_high() > (longint'(1) << AddrWidth)) return;
+    check_guards(job);
     for (int unsigned k = 0; k < job.span_size(); k++)
     if (mem.offered(job.dst_sample_addr(k)) != 0) written++;
     if (written != 0)

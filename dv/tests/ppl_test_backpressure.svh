@@ -16,7 +16,7 @@ class ppl_test_backpressure extends ppl_tb_test;
         fault = new(0, addr, addr + 16);
       end
       1: begin
-        addr  = job.dst_low() + 16 * knob.range(0, job.beats() - 1);
+        addr  = job.dst_low() + 16 * knob.range(0, job.out_beats() - 1);
         fault = new(1, addr, addr + 16);
       end
       2: begin

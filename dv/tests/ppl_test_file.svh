@@ -36,7 +36,7 @@ class ppl_test_file extends ppl_tb_test;
       job.desc.p3 = 3'(p3);
       job.desc.p5 = 2'(p5);
       job.stimulus = "file";
-      env.mem.fill(job.desc.dst_addr, job.span_size(), 32'hDEAD_BEEF);
+      env.gen.prepare_output(job);
       for (int unsigned n = 0; n < job.full_size(); n++) begin
         ppl_sample_t sample;
         if ($fscanf(in_file, " %d %d", i, q) != 2) begin

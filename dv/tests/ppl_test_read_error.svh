@@ -61,6 +61,28 @@ class ppl_test_read_error extends ppl_tb_test;
       foreach (jobs[k]) expect_code(jobs[k], (k == 2) ? ErrFetch : ErrNone);
     end
 
+    // strided loads, failing on the first, the last or a random sample
+    for (int unsigned round = 0; round < 9; round++) begin
+      int unsigned stride = (round < 3) ? env.rng.range(
+          2, 4
+      ) : (round < 6) ? env.rng.range(
+          5, 300
+      ) : 65535;
+      ppl_tb_job victim = env.gen.legal_size(
+          env.gen.random_size(), round[0], "gauss", 0, stride, env.gen.random_stride()
+      );
+      int unsigned last = victim.span_size() - 1;
+      fault = load_fault(victim,
+                         (round % 3 == 0) ? 0 : (round % 3 == 1) ? last : env.rng.range(0, last));
+      jobs.delete();
+      jobs.push_back(env.gen.strided(env.gen.random_size(1024), 0));
+      jobs.push_back(victim);
+      jobs.push_back(env.gen.strided(env.gen.random_size(1024), 1));
+      env.sw.run_jobs(jobs, env.rng.range(1, 3));
+      fail_if(fault.fired != 1, "strided load fault never fired");
+      foreach (jobs[k]) expect_code(jobs[k], (k == 1) ? ErrLoad : ErrNone);
+    end
+
     // first, last and random beats of loads, with other jobs in flight and a busy bus
     for (int unsigned round = 0; round < 24; round++) begin
       ppl_tb_fault faults[$];

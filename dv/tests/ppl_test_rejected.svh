@@ -13,6 +13,7 @@ class ppl_test_rejected extends ppl_tb_test;
   task body();
     ppl_tb_job jobs[$];
     ppl_tb_job top_jobs[$];
+    ppl_tb_job legal_jobs[$];
     string kinds[$] = '{
         "size_small",
         "size_large",
@@ -24,6 +25,17 @@ class ppl_test_rejected extends ppl_tb_test;
         "size_3600",
         "size_p2_13",
         "size_p2_12_p3",
+        "size_p2_six",
+        "size_p2_zero",
+        "size_20",
+        "size_640",
+        "size_6480",
+        "size_3888",
+        "precoding_stride_zero",
+        "precoding_misaligned",
+        "precoding_schedule_reserved",
+        "stride_high_src",
+        "stride_high_dst",
         "mode",
         "schedule_reserved",
         "schedule_field",
@@ -64,6 +76,17 @@ class ppl_test_rejected extends ppl_tb_test;
         ErrSize,
         ErrSize,
         ErrSize,
+        ErrSize,
+        ErrSize,
+        ErrSize,
+        ErrSize,
+        ErrSize,
+        ErrSize,
+        ErrStride,
+        ErrAddress,
+        ErrSchedule,
+        ErrAddress,
+        ErrAddress,
         ErrMode,
         ErrSchedule,
         ErrSchedule,
@@ -76,16 +99,16 @@ class ppl_test_rejected extends ppl_tb_test;
         ErrAddress,
         ErrAddress,
         ErrAddress,
-        ErrNotSupported,
-        ErrNotSupported,
-        ErrNotSupported,
-        ErrNotSupported,
-        ErrNotSupported,
-        ErrNotSupported,
-        ErrNotSupported,
-        ErrNotSupported,
-        ErrNotSupported,
-        ErrNotSupported,
+        ErrNone,
+        ErrNone,
+        ErrNone,
+        ErrNone,
+        ErrNone,
+        ErrNone,
+        ErrNone,
+        ErrNone,
+        ErrNone,
+        ErrNone,
         ErrSize,
         ErrMode,
         ErrSchedule,
@@ -108,6 +131,10 @@ class ppl_test_rejected extends ppl_tb_test;
       end
     end
     env.sw.run_jobs(jobs, 6);
+
+    // modes, strides and fences on small jobs now run
+    foreach (jobs[k]) if (jobs[k].check_error == ErrNone) legal_jobs.push_back(jobs[k]);
+    expect_success(legal_jobs);
 
     // the top of the address space, one span there at a time
     top_jobs.push_back(env.gen.legal_at_top(0));

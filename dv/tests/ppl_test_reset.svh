@@ -39,7 +39,14 @@ class ppl_test_reset extends ppl_tb_test;
 
     env.setup_rings(4, (round % 4 == 2) ? 1 : 4);
     env.sw.enable(1, 1);
-    foreach (sizes[k]) env.sw.post(env.gen.legal_size(sizes[k], env.rng.chance(50)));
+    // strided and fixed-mode jobs sit in the queue too
+    foreach (sizes[k]) begin
+      ppl_tb_job job;
+      if (k % 3 == 1) job = env.gen.strided(sizes[k], env.rng.chance(50));
+      else job = env.gen.legal_size(sizes[k], env.rng.chance(50));
+      if (k == 5) env.gen.fixed_schedule(job);
+      env.sw.post(job);
+    end
     env.sw.kick();
 
     for (int unsigned wait_cycles = 0; wait_cycles < 200000 && !reached; wait_cycles++) begin
@@ -102,7 +109,9 @@ class ppl_test_reset extends ppl_tb_test;
     env.setup_rings(3, 3);
     env.sw.enable();
     for (int unsigned k = 0; k < 5; k++) jobs.push_back(env.gen.random_legal());
+    jobs.push_back(env.gen.strided(env.gen.random_precoding_size(), env.rng.chance(50)));
     env.sw.run_jobs(jobs, 2);
+    expect_success(jobs);
   endtask
 
   // clear ENABLE, wait for IDLE, then reset with the memory kept

@@ -18,6 +18,10 @@ package ppl_tests_pkg;
   `include "ppl_test_file.svh"
   `include "ppl_test_precoding_sizes.svh"
   `include "ppl_test_precoding_corners.svh"
+  `include "ppl_test_modes.svh"
+  `include "ppl_test_dynamic_stress.svh"
+  `include "ppl_test_strides.svh"
+  `include "ppl_test_fence.svh"
 
   function automatic ppl_tb_test create(string name, ppl_tb_env env);
     ppl_test_fft_sizes fft_sizes;
@@ -36,6 +40,10 @@ package ppl_tests_pkg;
     ppl_test_file file;
     ppl_test_precoding_sizes precoding_sizes;
     ppl_test_precoding_corners precoding_corners;
+    ppl_test_modes modes;
+    ppl_test_dynamic_stress dynamic_stress;
+    ppl_test_strides strides;
+    ppl_test_fence fence;
     case (name)
       "fft_sizes": begin
         fft_sizes = new(env);
@@ -100,6 +108,22 @@ package ppl_tests_pkg;
       "precoding_corners": begin
         precoding_corners = new(env);
         return precoding_corners;
+      end
+      "modes": begin
+        modes = new(env);
+        return modes;
+      end
+      "dynamic_stress": begin
+        dynamic_stress = new(env);
+        return dynamic_stress;
+      end
+      "strides": begin
+        strides = new(env);
+        return strides;
+      end
+      "fence": begin
+        fence = new(env);
+        return fence;
       end
       default: return null;
     endcase
