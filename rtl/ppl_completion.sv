@@ -52,8 +52,9 @@ module ppl_completion
 
   localparam int unsigned TokenDepth = Cfg.token_depth;
   localparam int unsigned ResultDepth = Cfg.cpl_depth;
-  // one done per result in the queue, one for the result the drain holds and one spare
-  localparam int unsigned DoneDepth = Cfg.cpl_depth + 2;
+  // Drain writes complete for every job the drain holds, even while its result waits on a full
+  // result queue, so the done queue covers the drain's contexts as well, plus one spare.
+  localparam int unsigned DoneDepth = Cfg.cpl_depth + Cfg.drain_contexts + 1;
   localparam int unsigned MaxInflight = Cfg.max_writes;
   localparam int unsigned InflightWidth = $clog2(MaxInflight + 1);
   localparam int unsigned RecordBytesLog2 = 4;

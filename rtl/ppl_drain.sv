@@ -1,10 +1,7 @@
 module ppl_drain
   import ppl_pkg::*;
 #(
-    // nothing in the configuration sizes the drain
-    /* verilator lint_off UNUSEDPARAM */
     parameter ppl_cfg_t Cfg = DefaultCfg
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic          clk_i,
     // the assertions sample the reset synchronously in disable iff, which is simulation only
@@ -38,7 +35,7 @@ module ppl_drain
 );
 
   // eight jobs cover the life of a 12-point job from intake to result at one beat a cycle
-  localparam int unsigned Contexts = 8;
+  localparam int unsigned Contexts = Cfg.drain_contexts;
   localparam int unsigned ContextWidth = $clog2(Contexts);
   // the fifo covers the credit loop of pop, hand-off and the four conversion stages
   localparam int unsigned FifoDepth = 16;

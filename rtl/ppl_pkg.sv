@@ -14,6 +14,7 @@ package ppl_pkg;
     int unsigned load_contexts;
     int unsigned token_depth;
     int unsigned cpl_depth;
+    int unsigned drain_contexts;
   } ppl_cfg_t;
 
   localparam ppl_cfg_t DefaultCfg = '{
@@ -28,7 +29,8 @@ package ppl_pkg;
       desc_prefetch: 8,
       load_contexts: 2,
       token_depth: 8,
-      cpl_depth: 2
+      cpl_depth: 2,
+      drain_contexts: 8
   };
 
   // fixed formats
