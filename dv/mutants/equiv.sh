@@ -15,6 +15,16 @@ if [ -z "$row" ]; then
 fi
 IFS=$'\t' read -r _ _ _ file line old new _ <<< "$row"
 module=$(sed -n -E 's/^module[[:space:]]+([A-Za-z_][A-Za-z0-9_$]*).*/\1/p' "$file" | head -n 1)
+
+# a package is proved through the first module that calls into it
+if [ -z "$module" ]; then
+  package=$(sed -n -E 's/^package[[:space:]]+([A-Za-z_][A-Za-z0-9_$]*).*/\1/p' "$file" | head -n 1)
+  if [ -n "$package" ]; then
+    user=$(grep -l -E "\b$package::" rtl/*.sv | grep -v -x -F "$file" | head -n 1 || true)
+    [ -z "$user" ] ||
+      module=$(sed -n -E 's/^module[[:space:]]+([A-Za-z_][A-Za-z0-9_$]*).*/\1/p' "$user" | head -n 1)
+  fi
+fi
 if [ -z "$module" ]; then
   echo "equiv.sh: $file defines no module" >&2
   exit 1
