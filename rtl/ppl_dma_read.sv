@@ -35,60 +35,95 @@ module ppl_dma_read
   localparam int unsigned CountWidth = $clog2(MaxReads + 1);
   localparam int unsigned BeatShift = $clog2(DataWidth / 8);
   localparam int unsigned BeatAddrWidth = AddrWidth - BeatShift;
+  localparam int unsigned LaneWidth = DataWidth / BeatSamples;
+  localparam int unsigned LaneIndexWidth = $clog2(BeatSamples);
+  localparam int unsigned FillWidth = LaneIndexWidth + 1;
   localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(MaxReads - 1);
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(MaxReads);
+  localparam logic [FillWidth-1:0] FullBeat = FillWidth'(BeatSamples);
   localparam logic [3:0] CacheBufferable = 4'b0011;
 
   typedef logic [ClientWidth-1:0] client_t;
   typedef logic [SlotWidth-1:0] slot_t;
   typedef logic [CountWidth-1:0] count_t;
+  typedef logic [LaneIndexWidth-1:0] lane_t;
+  typedef logic [BeatSamples-1:0][LaneWidth-1:0] beat_t;
+  typedef logic [BeatSamples-2:0][LaneWidth-1:0] held_t;
 
-  logic                                           running_q;
+  typedef struct packed {
+    logic       wide;
+    logic [1:0] step;
+  } stride_t;
+
+  logic                                                  running_q;
 
   // transfer contexts
-  logic    [   NumReaders-1:0]                    busy_q;
-  logic    [   NumReaders-1:0][BeatAddrWidth-1:0] beat_addr_q;
-  logic    [   NumReaders-1:0][DmaBeatsWidth-1:0] beats_q;
-  logic    [   NumReaders-1:0][  DmaTagWidth-1:0] tag_q;
+  logic           [   NumReaders-1:0]                    busy_q;
+  logic           [   NumReaders-1:0][  DmaTagWidth-1:0] tag_q;
+  logic           [   NumReaders-1:0]                    load;
 
   // next burst of each context
-  logic    [   NumReaders-1:0][              7:0] split_len;
-  logic    [   NumReaders-1:0]                    split_last;
-  logic    [   NumReaders-1:0][BeatAddrWidth-1:0] split_next_addr;
-  logic    [   NumReaders-1:0][DmaBeatsWidth-1:0] split_next_beats;
+  logic           [   NumReaders-1:0][BeatAddrWidth-1:0] split_addr;
+  logic           [   NumReaders-1:0][              7:0] split_len;
+  logic           [   NumReaders-1:0]                    split_last;
+  stride_t        [   NumReaders-1:0]                    split_stride;
 
   // issue
-  logic    [   NumReaders-1:0]                    issue_request;
-  logic    [   NumReaders-1:0]                    issue_grant;
-  client_t                                        issue_client;
-  logic                                           issue_enable;
-  logic                                           issue;
-  logic                                           ar_valid_q;
-  logic    [BeatAddrWidth-1:0]                    ar_beat_addr_q;
-  logic    [              7:0]                    ar_len_q;
+  logic           [   NumReaders-1:0]                    issue_request;
+  logic           [   NumReaders-1:0]                    issue_grant;
+  client_t                                               issue_client;
+  logic                                                  issue_enable;
+  logic                                                  issue;
+  logic                                                  ar_valid_q;
+  logic           [BeatAddrWidth-1:0]                    ar_beat_addr_q;
+  logic           [              7:0]                    ar_len_q;
 
   // burst records
-  client_t                                        record_client_q  [MaxReads];
-  logic    [  DmaTagWidth-1:0]                    record_tag_q     [MaxReads];
-  logic    [     MaxReads-1:0]                    record_last_q;
-  slot_t                                          write_slot_q;
-  slot_t                                          read_slot_q;
-  count_t                                         count_q;
-  slot_t   [   NumReaders-1:0]                    newest_slot_q;
-  count_t  [   NumReaders-1:0]                    closed_q;
-  logic                                           record_valid;
+  client_t                                               record_client_q[MaxReads];
+  logic           [  DmaTagWidth-1:0]                    record_tag_q   [MaxReads];
+  stride_t                                               record_stride_q[MaxReads];
+  logic           [     MaxReads-1:0]                    record_last_q;
+  slot_t                                                 write_slot_q;
+  slot_t                                                 read_slot_q;
+  count_t                                                count_q;
+  slot_t          [   NumReaders-1:0]                    newest_slot_q;
+  count_t         [   NumReaders-1:0]                    closed_q;
+  logic                                                  record_valid;
 
   // beat routing
-  client_t                                        head_client;
-  logic                                           head_last;
-  logic                                           head_open;
-  logic                                           head_newest;
-  logic                                           beat;
-  logic                                           pop;
-  logic                                           cancel_pending;
-  logic                                           cancel;
-  logic                                           mark_last;
-  logic    [   NumReaders-1:0]                    hold;
+  client_t                                               head_client;
+  logic                                                  head_last;
+  stride_t                                               head_stride;
+  logic                                                  head_open;
+  logic                                                  head_newest;
+  logic                                                  beat;
+  logic                                                  pop;
+  logic                                                  cancel_pending;
+  logic                                                  cancel;
+  logic                                                  mark_last;
+  logic                                                  final_beat;
+  logic           [   NumReaders-1:0]                    hold;
+
+  // lane packing
+  lane_t          [   NumReaders-1:0]                    phase_q;
+  lane_t          [   NumReaders-1:0]                    fill_q;
+  held_t          [   NumReaders-1:0]                    held_q;
+  logic           [   NumReaders-1:0]                    error_q;
+  lane_t                                                 head_phase;
+  lane_t                                                 head_fill;
+  logic           [    FillWidth-1:0]                    head_count;
+  logic           [    FillWidth-1:0]                    head_end;
+  lane_t                                                 next_phase;
+  beat_t                                                 r_lanes;
+  beat_t                                                 packed_beat;
+  logic                                                  complete;
+  logic                                                  emit;
+
+  // client output register
+  logic                                                  out_valid_q;
+  client_t                                               out_client_q;
+  ppl_dma_rdata_t                                        out_q;
+  logic                                                  out_free;
 
   // ready outputs stay low until the first edge after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -99,15 +134,43 @@ module ppl_dma_read
     end
   end
 
-  for (genvar c = 0; c < NumReaders; c++) begin : g_split
+  // client requests
+  assign req_ready_o = running_q ? ~busy_q : '0;
+  assign load = req_valid_i & req_ready_o;
+
+  for (genvar c = 0; c < NumReaders; c++) begin : g_context
     ppl_dma_split u_split (
-        .beat_addr_i     (beat_addr_q[c]),
-        .beats_i         (beats_q[c]),
-        .len_o           (split_len[c]),
-        .last_o          (split_last[c]),
-        .next_beat_addr_o(split_next_addr[c]),
-        .next_beats_o    (split_next_beats[c])
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .load_i     (load[c]),
+        .base_i     (req_i[c].addr[AddrWidth-1:BeatShift]),
+        .beats_i    (req_i[c].beats),
+        .stride_i   (req_i[c].stride),
+        .advance_i  (issue && issue_grant[c]),
+        .beat_addr_o(split_addr[c]),
+        .len_o      (split_len[c]),
+        .last_o     (split_last[c]),
+        .wide_o     (split_stride[c].wide),
+        .step_o     (split_stride[c].step)
     );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        busy_q[c] <= 1'b0;
+      end else if (load[c]) begin
+        busy_q[c] <= 1'b1;
+      end else if (issue && issue_grant[c] && split_last[c]) begin
+        busy_q[c] <= 1'b0;
+      end else if (cancel && (head_client == client_t'(c))) begin
+        busy_q[c] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (load[c]) begin
+        tag_q[c] <= req_i[c].tag;
+      end
+    end
   end
 
   // burst issue
@@ -126,34 +189,6 @@ module ppl_dma_read
       .index_o  (issue_client)
   );
 
-  // client requests
-  assign req_ready_o = running_q ? ~busy_q : '0;
-
-  for (genvar c = 0; c < NumReaders; c++) begin : g_context
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        busy_q[c] <= 1'b0;
-      end else if (req_valid_i[c] && req_ready_o[c]) begin
-        busy_q[c] <= 1'b1;
-      end else if (issue && issue_grant[c] && split_last[c]) begin
-        busy_q[c] <= 1'b0;
-      end else if (cancel && (head_client == client_t'(c))) begin
-        busy_q[c] <= 1'b0;
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (req_valid_i[c] && req_ready_o[c]) begin
-        beat_addr_q[c] <= req_i[c].addr[AddrWidth-1:BeatShift];
-        beats_q[c]     <= req_i[c].beats;
-        tag_q[c]       <= req_i[c].tag;
-      end else if (issue && issue_grant[c]) begin
-        beat_addr_q[c] <= split_next_addr[c];
-        beats_q[c]     <= split_next_beats[c];
-      end
-    end
-  end
-
   // address channel
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -167,7 +202,7 @@ module ppl_dma_read
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      ar_beat_addr_q <= beat_addr_q[issue_client];
+      ar_beat_addr_q <= split_addr[issue_client];
       ar_len_q       <= split_len[issue_client];
     end
   end
@@ -188,6 +223,7 @@ module ppl_dma_read
   assign record_valid = (count_q != '0);
   assign head_client  = record_client_q[read_slot_q];
   assign head_last    = record_last_q[read_slot_q];
+  assign head_stride  = record_stride_q[read_slot_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -213,6 +249,7 @@ module ppl_dma_read
     if (issue) begin
       record_client_q[write_slot_q] <= issue_client;
       record_tag_q[write_slot_q]    <= tag_q[issue_client];
+      record_stride_q[write_slot_q] <= split_stride[issue_client];
     end
   end
 
@@ -259,28 +296,111 @@ module ppl_dma_read
   assign head_newest = (newest_slot_q[head_client] == read_slot_q);
   assign cancel_pending = r_valid_i && record_valid && r_i.resp[1] && head_open;
 
-  assign r_ready_o = record_valid && data_ready_i[head_client];
+  assign out_free = !out_valid_q || data_ready_i[out_client_q];
+  assign r_ready_o = record_valid && out_free;
   assign beat = r_valid_i && r_ready_o;
   assign pop = beat && r_i.last;
   assign cancel = cancel_pending && beat;
   assign mark_last = cancel && !(head_newest && r_i.last);
+  assign final_beat = r_i.last && (head_last || (cancel_pending && head_newest));
 
   always_comb begin
-    data_valid_o = '0;
     hold = '0;
-    data_valid_o[head_client] = r_valid_i && record_valid;
     hold[head_client] = cancel_pending;
   end
 
+  // samples of the head beat
+  // Sample k of a bus beat sits in lane phase + k * stride, and one sample fills a wide beat.
+  // Every select below depends on registers only, so R data passes one lane mux.
+  assign head_phase = phase_q[head_client];
+  assign head_fill  = fill_q[head_client];
+  assign r_lanes    = r_i.data;
+
   always_comb begin
-    data_o       = '0;
-    data_o.data  = r_i.data;
-    data_o.error = r_i.resp[1];
-    data_o.last  = r_i.last && (head_last || (cancel_pending && head_newest));
-    data_o.tag   = record_tag_q[read_slot_q];
+    head_count = FillWidth'(BeatSamples) - FillWidth'(head_phase);
+    if (head_stride.wide) begin
+      head_count = FillWidth'(1);
+    end else if (head_stride.step == 2'd2) begin
+      head_count = (head_phase < lane_t'(2)) ? FillWidth'(2) : FillWidth'(1);
+    end else if (head_stride.step == 2'd3) begin
+      head_count = (head_phase == '0) ? FillWidth'(2) : FillWidth'(1);
+    end
   end
 
-  assign idle_o = (busy_q == '0) && !record_valid;
+  assign next_phase = head_phase + lane_t'(head_count[LaneIndexWidth-1:0] * head_stride.step);
+  assign head_end = FillWidth'(head_fill) + head_count;
+  assign complete = (head_end == FullBeat);
+  assign emit = complete || final_beat;
+
+  always_comb begin
+    for (int position = 0; position < BeatSamples; position++) begin
+      lane_t offset;
+      lane_t lane;
+      offset = lane_t'(position) - head_fill;
+      lane = head_phase + lane_t'(offset * head_stride.step);
+      packed_beat[position] = r_lanes[lane];
+    end
+    for (int position = 0; position < BeatSamples - 1; position++) begin
+      if (lane_t'(position) < head_fill) begin
+        packed_beat[position] = held_q[head_client][position];
+      end
+    end
+  end
+
+  // packing state per client
+  for (genvar c = 0; c < NumReaders; c++) begin : g_packing
+    logic take;
+
+    assign take = beat && (head_client == client_t'(c));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        phase_q[c] <= '0;
+        fill_q[c]  <= '0;
+        error_q[c] <= 1'b0;
+      end else if (take) begin
+        phase_q[c] <= final_beat ? '0 : next_phase;
+        fill_q[c]  <= emit ? '0 : head_end[LaneIndexWidth-1:0];
+        error_q[c] <= !emit && (error_q[c] || r_i.resp[1]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (take && !emit) begin
+        held_q[c] <= packed_beat[BeatSamples-2:0];
+      end
+    end
+  end
+
+  // client output
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      out_client_q <= '0;
+    end else if (beat && emit) begin
+      out_valid_q  <= 1'b1;
+      out_client_q <= head_client;
+    end else if (out_free) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat && emit) begin
+      out_q.data  <= packed_beat;
+      out_q.error <= error_q[head_client] || r_i.resp[1];
+      out_q.last  <= final_beat;
+      out_q.tag   <= record_tag_q[read_slot_q];
+    end
+  end
+
+  always_comb begin
+    data_valid_o = '0;
+    data_valid_o[out_client_q] = out_valid_q;
+  end
+
+  assign data_o = out_q;
+  assign idle_o = (busy_q == '0) && !record_valid && !out_valid_q;
 
 `ifndef SYNTHESIS
   for (genvar c = 0; c < NumReaders; c++) begin : g_client_checks
@@ -309,6 +429,10 @@ module ppl_dma_read
 
     a_no_issue_while_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni) hold[c] |-> !issue_grant[c] || !issue);
+
+    a_packing_empty_when_idle :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !record_valid |-> fill_q[c] == '0 && phase_q[c] == '0 && !error_q[c]);
   end
 
   a_ar_held :
@@ -348,6 +472,14 @@ module ppl_dma_read
 
   a_data_onehot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(data_valid_o));
+
+  // a bus beat never carries samples of two client beats
+  a_packing_in_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat |-> head_end <= FullBeat);
+
+  a_wide_beat_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat && head_stride.wide |-> head_count == FillWidth'(1));
 `endif
 
 endmodule

@@ -2,43 +2,127 @@ module ppl_dma_split
   import ppl_pkg::*;
 #(
     localparam int unsigned BeatShift = $clog2(DataWidth / 8),
-    localparam int unsigned BeatAddrWidth = AddrWidth - BeatShift
+    localparam int unsigned BeatAddrWidth = AddrWidth - BeatShift,
+    localparam int unsigned LaneShift = $clog2(BeatSamples),
+    localparam int unsigned WordAddrWidth = AddrWidth - BeatShift + LaneShift,
+    localparam int unsigned LeftWidth = DmaBeatsWidth + LaneShift
 ) (
-    input  logic [BeatAddrWidth-1:0] beat_addr_i,
-    input  logic [DmaBeatsWidth-1:0] beats_i,
+    input logic clk_i,
+    input logic rst_ni,
+
+    // transfer, with a beat-aligned base
+    input logic                     load_i,
+    input logic [BeatAddrWidth-1:0] base_i,
+    input logic [DmaBeatsWidth-1:0] beats_i,
+    input logic [  StrideWidth-1:0] stride_i,
+    input logic                     advance_i,
+
+    // next burst
+    output logic [BeatAddrWidth-1:0] beat_addr_o,
     output logic [              7:0] len_o,
     output logic                     last_o,
-    output logic [BeatAddrWidth-1:0] next_beat_addr_o,
-    output logic [DmaBeatsWidth-1:0] next_beats_o
+
+    // stride class for the lane steering, wide means one sample per bus beat
+    output logic       wide_o,
+    output logic [1:0] step_o
 );
 
   localparam int unsigned PageBytes = 256;
   localparam int unsigned PageBeatWidth = $clog2(PageBytes) - BeatShift;
   localparam int unsigned RoomWidth = PageBeatWidth + 1;
   localparam logic [RoomWidth-1:0] PageBeats = RoomWidth'(PageBytes >> BeatShift);
+  localparam logic [StrideWidth-1:0] SpanStrides = StrideWidth'(BeatSamples);
 
+  logic [WordAddrWidth-1:0] word_addr_q;
+  logic [    LeftWidth-1:0] left_q;
+  logic [  StrideWidth-1:0] stride_q;
+  logic                     single_q;
+  logic                     wide_q;
+  logic [              1:0] step_q;
+
+  logic [    LeftWidth-1:0] request_beats;
+  logic [    LeftWidth-1:0] request_left;
+  logic                     request_single;
+
+  logic [BeatAddrWidth-1:0] beat_addr;
   logic [PageBeatWidth-1:0] page_offset;
   logic [    RoomWidth-1:0] room;
+  logic                     page_last;
   logic [PageBeatWidth-1:0] tail_len;
   logic [PageBeatWidth-1:0] page_len;
+  logic [BeatAddrWidth-1:0] next_page;
 
-  assign page_offset = beat_addr_i[PageBeatWidth-1:0];
+  // bus beats of a transfer
+  // Strides 1 to 4 read or write the span, which is exactly beats * stride bus beats because
+  // the base is beat aligned. Larger strides cost one single-beat burst per sample.
+  assign request_beats  = LeftWidth'(beats_i);
+  assign request_single = (stride_i > SpanStrides);
+
+  always_comb begin
+    unique case (stride_i[LaneShift:0])
+      3'd2: request_left = request_beats << 1;
+      3'd3: request_left = request_beats + (request_beats << 1);
+      default: request_left = request_beats;
+    endcase
+    if (request_single || (stride_i == SpanStrides)) begin
+      request_left = request_beats << LaneShift;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      single_q <= 1'b0;
+      wide_q   <= 1'b0;
+      step_q   <= 2'd1;
+    end else if (load_i) begin
+      single_q <= request_single;
+      wide_q   <= (stride_i >= SpanStrides);
+      step_q   <= (stride_i == '0) ? 2'd1 : stride_i[1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_i) begin
+      word_addr_q <= {base_i, LaneShift'(0)};
+      left_q      <= request_left;
+      stride_q    <= stride_i;
+    end else if (advance_i) begin
+      if (single_q) begin
+        word_addr_q <= word_addr_q + WordAddrWidth'(stride_q);
+        left_q      <= left_q - 1'b1;
+      end else begin
+        word_addr_q <= {next_page, LaneShift'(0)};
+        left_q      <= left_q - LeftWidth'(room);
+      end
+    end
+  end
+
+  // page split of span bursts
+  assign beat_addr = word_addr_q[WordAddrWidth-1:LaneShift];
+  assign page_offset = beat_addr[PageBeatWidth-1:0];
   assign room = PageBeats - RoomWidth'(page_offset);
-  assign last_o = (beats_i <= DmaBeatsWidth'(room));
-
-  // a burst runs to the page end unless the transfer ends first
-  assign tail_len = beats_i[PageBeatWidth-1:0] - 1'b1;
+  assign page_last = (left_q <= LeftWidth'(room));
+  assign tail_len = left_q[PageBeatWidth-1:0] - 1'b1;
   assign page_len = ~page_offset;
-  assign len_o = 8'(last_o ? tail_len : page_len);
+  assign next_page = {beat_addr[BeatAddrWidth-1:PageBeatWidth] + 1'b1, PageBeatWidth'(0)};
 
-  // next burst starts on the next page
-  assign next_beat_addr_o = {beat_addr_i[BeatAddrWidth-1:PageBeatWidth] + 1'b1, PageBeatWidth'(0)};
-  assign next_beats_o = beats_i - DmaBeatsWidth'(room);
+  assign beat_addr_o = beat_addr;
+  assign len_o = single_q ? 8'd0 : 8'(page_last ? tail_len : page_len);
+  assign last_o = single_q ? (left_q == LeftWidth'(1)) : page_last;
+  assign wide_o = wide_q;
+  assign step_o = step_q;
 
 `ifndef SYNTHESIS
   if (PageBytes >> BeatShift != MaxBurstBeats) begin : g_bad_page
     $error("ppl_dma_split expects one page to hold one longest burst");
   end
+
+  a_load_not_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load_i |-> beats_i != '0 && stride_i != '0);
+
+  a_advance_within_transfer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i && !load_i |-> left_q != '0);
 `endif
 
 endmodule

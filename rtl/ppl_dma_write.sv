@@ -39,9 +39,15 @@ module ppl_dma_write
   localparam int unsigned BeatShift = $clog2(DataWidth / 8);
   localparam int unsigned BeatAddrWidth = AddrWidth - BeatShift;
   localparam int unsigned BurstLenWidth = $clog2(MaxBurstBeats);
+  localparam int unsigned LaneWidth = DataWidth / BeatSamples;
+  localparam int unsigned LaneBytes = StrobeWidth / BeatSamples;
+  localparam int unsigned LaneIndexWidth = $clog2(BeatSamples);
   localparam logic [3:0] CacheBufferable = 4'b0011;
 
   typedef logic [ClientWidth-1:0] client_t;
+  typedef logic [LaneIndexWidth-1:0] lane_t;
+  typedef logic [BeatSamples-1:0][LaneWidth-1:0] beat_t;
+  typedef logic [BeatSamples-1:0][LaneBytes-1:0] strobe_t;
 
   typedef struct packed {
     logic [BurstLenWidth-1:0] len;
@@ -61,18 +67,17 @@ module ppl_dma_write
   logic                              split_busy_q;
   client_t                           client_q;
   logic          [  DmaTagWidth-1:0] tag_q;
-  logic          [BeatAddrWidth-1:0] beat_addr_q;
-  logic          [DmaBeatsWidth-1:0] beats_q;
   logic          [   NumWriters-1:0] accept_grant;
   client_t                           accept_client;
   logic                              accept_enable;
   logic                              accept;
 
   // next burst
+  logic          [BeatAddrWidth-1:0] split_addr;
   logic          [              7:0] split_len;
   logic                              split_last;
-  logic          [BeatAddrWidth-1:0] split_next_addr;
-  logic          [DmaBeatsWidth-1:0] split_next_beats;
+  logic                              split_wide;
+  logic          [              1:0] split_step;
 
   // address channel
   logic                              issue;
@@ -87,7 +92,18 @@ module ppl_dma_write
   logic                              burst_valid;
   logic                              burst_pop;
   logic          [BurstLenWidth-1:0] w_beat_q;
-  logic                              w_beat;
+  lane_t                             part_q;
+  lane_t                             last_part;
+  logic                              part_last;
+  logic                              burst_end;
+  logic                              w_free;
+  logic                              w_load;
+  logic                              w_valid_q;
+  axi_w_t                            w_q;
+  beat_t                             client_lanes;
+  strobe_t                           client_strobes;
+  beat_t                             bus_lanes;
+  strobe_t                           bus_strobes;
   logic                              transfer_end;
 
   // response channel
@@ -148,22 +164,23 @@ module ppl_dma_write
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      tag_q       <= req_i[accept_client].tag;
-      beat_addr_q <= req_i[accept_client].addr[AddrWidth-1:BeatShift];
-      beats_q     <= req_i[accept_client].beats;
-    end else if (issue) begin
-      beat_addr_q <= split_next_addr;
-      beats_q     <= split_next_beats;
+      tag_q <= req_i[accept_client].tag;
     end
   end
 
   ppl_dma_split u_split (
-      .beat_addr_i     (beat_addr_q),
-      .beats_i         (beats_q),
-      .len_o           (split_len),
-      .last_o          (split_last),
-      .next_beat_addr_o(split_next_addr),
-      .next_beats_o    (split_next_beats)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .load_i     (accept),
+      .base_i     (req_i[accept_client].addr[AddrWidth-1:BeatShift]),
+      .beats_i    (req_i[accept_client].beats),
+      .stride_i   (req_i[accept_client].stride),
+      .advance_i  (issue),
+      .beat_addr_o(split_addr),
+      .len_o      (split_len),
+      .last_o     (split_last),
+      .wide_o     (split_wide),
+      .step_o     (split_step)
   );
 
   // burst issue
@@ -181,7 +198,7 @@ module ppl_dma_write
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      aw_beat_addr_q <= beat_addr_q;
+      aw_beat_addr_q <= split_addr;
       aw_len_q       <= split_len;
     end
   end
@@ -198,8 +215,8 @@ module ppl_dma_write
 
   assign aw_valid_o = aw_valid_q;
 
-  // Both queues are written when the AW register is loaded, so a W beat can follow at the
-  // earliest one cycle later, while its AW is already presented.
+  // Both queues are written when the AW register is loaded, and W leaves through its own
+  // register, so a W beat is presented two cycles after its AW is loaded at the earliest.
   assign burst_in.len = split_len[BurstLenWidth-1:0];
   assign burst_in.last = split_last;
 
@@ -245,33 +262,83 @@ module ppl_dma_write
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // write data
-  assign w_valid_o = burst_valid && data_valid_i[client_q];
-  assign w_beat = w_valid_o && w_ready_i;
-  assign burst_pop = w_beat && w_o.last;
+  // bus beats per client beat
+  // A client beat of four samples spans exactly stride bus beats up to stride 4, and four
+  // single-sample beats above.
+  always_comb begin
+    last_part = lane_t'(BeatSamples - 1);
+    if (!split_wide) begin
+      last_part = split_step - 1'b1;
+    end
+  end
+
+  assign part_last = (part_q == last_part);
+  assign burst_end = (w_beat_q == burst_head.len);
+
+  // lane steering
+  // Sample j of the client beat sits at word j * stride of the beat's span. Part i of a wide
+  // beat carries sample i alone, at lane i * stride modulo 4.
+  assign client_lanes = data_i[client_q].data;
+  assign client_strobes = data_i[client_q].strb;
+
+  always_comb begin
+    bus_lanes   = '0;
+    bus_strobes = '0;
+    for (int j = 0; j < BeatSamples; j++) begin
+      logic [LaneIndexWidth+1:0] word;
+      logic selected;
+      word = (LaneIndexWidth + 2)'(j) * (LaneIndexWidth + 2)'(split_step);
+      if (split_wide) begin
+        selected = (lane_t'(j) == part_q);
+      end else begin
+        selected = (word[LaneIndexWidth+1:LaneIndexWidth] == part_q);
+      end
+      if (selected) begin
+        bus_lanes[word[LaneIndexWidth-1:0]]   = client_lanes[j];
+        bus_strobes[word[LaneIndexWidth-1:0]] = client_strobes[j];
+      end
+    end
+  end
+
+  // write data register
+  assign w_free = !w_valid_q || w_ready_i;
+  assign w_load = burst_valid && data_valid_i[client_q] && w_free;
+  assign burst_pop = w_load && burst_end;
   assign transfer_end = burst_pop && burst_head.last;
 
   always_comb begin
-    w_o      = '0;
-    w_o.data = data_i[client_q].data;
-    w_o.strb = data_i[client_q].strb;
-    w_o.last = (w_beat_q == burst_head.len);
-  end
-
-  always_comb begin
     data_ready_o = '0;
-    data_ready_o[client_q] = burst_valid && w_ready_i;
+    data_ready_o[client_q] = burst_valid && w_free && part_last;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_beat_q <= '0;
-    end else if (burst_pop) begin
-      w_beat_q <= '0;
-    end else if (w_beat) begin
-      w_beat_q <= w_beat_q + 1'b1;
+      w_valid_q <= 1'b0;
+      w_beat_q  <= '0;
+      part_q    <= '0;
+    end else begin
+      if (w_load) begin
+        w_valid_q <= 1'b1;
+      end else if (w_ready_i) begin
+        w_valid_q <= 1'b0;
+      end
+      if (w_load) begin
+        w_beat_q <= burst_end ? '0 : w_beat_q + 1'b1;
+        part_q   <= part_last ? '0 : part_q + 1'b1;
+      end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (w_load) begin
+      w_q.data <= bus_lanes;
+      w_q.strb <= bus_strobes;
+      w_q.last <= burst_end;
+    end
+  end
+
+  assign w_valid_o = w_valid_q;
+  assign w_o = w_q;
 
   // write responses
   assign b_ready_o = record_valid;
@@ -304,7 +371,7 @@ module ppl_dma_write
 
   assign done_valid_o = done_valid_q;
   assign done_o = done_q;
-  assign idle_o = !busy_q && !record_valid && (done_valid_q == '0);
+  assign idle_o = !busy_q && !record_valid && !w_valid_q && (done_valid_q == '0);
 
 `ifndef SYNTHESIS
   for (genvar c = 0; c < NumWriters; c++) begin : g_client_checks
@@ -347,10 +414,18 @@ module ppl_dma_write
 
   a_client_last_agrees :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      w_beat |-> data_i[client_q].last == (w_o.last && burst_head.last));
+      w_load && part_last |-> data_i[client_q].last == (burst_end && burst_head.last));
+
+  a_client_beat_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_load && burst_end && burst_head.last |-> part_last);
 
   a_w_after_aw :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_valid_o |-> busy_q && record_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_load |-> busy_q && record_valid);
+
+  a_w_strobed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      w_load && (split_wide || split_step != 2'd1) |-> bus_strobes != '0);
 
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> record_valid);

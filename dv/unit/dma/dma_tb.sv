@@ -74,6 +74,8 @@ module dma_tb;
   dma_transfer wr_done_queue[NumWriters][$];
   bit w_presenting[NumWriters];
   dma_transfer aw_order[$];
+  dma_transfer ar_order[$];
+  dma_transfer w_owner[$];
   dma_transfer current_write;
   int next_id = 0;
 
@@ -82,6 +84,7 @@ module dma_tb;
   int next_window = 'h7ffc1;
 
   // client knobs, percentages per cycle
+  int unsigned strided_pct = 0;
   int unsigned request_pct = 100;
   int unsigned rd_ready_pct = 100;
   int unsigned wr_valid_pct = 100;
@@ -93,6 +96,10 @@ module dma_tb;
   bit aw_waiting;
   int last_ar_client = -1;
   longint unsigned release_cycle;
+  int reads_outstanding = 0;
+  int writes_outstanding = 0;
+  int peak_reads = 0;
+  int peak_writes = 0;
 
   // covers
   int unsigned cover_error_full = 0;
@@ -102,23 +109,51 @@ module dma_tb;
   int unsigned cover_b_error = 0;
   int unsigned cover_early_data = 0;
   int unsigned cover_page_cross = 0;
+  int unsigned cover_strides[8];
+  int unsigned cover_strided_error = 0;
+  int unsigned cover_partial_last = 0;
   int unsigned resets = 0;
 
   function automatic bit chance(int unsigned pct);
     return $urandom_range(99) < pct;
   endfunction
 
-  function automatic dma_transfer make(bit write, int client, int beats, int offset);
+  function automatic int stride_class(int stride);
+    int strides[7] = '{1, 2, 3, 4, 5, 7, 64};
+    foreach (strides[k]) if (stride == strides[k]) return k;
+    return (stride == 65535) ? 7 : -1;
+  endfunction
+
+  function automatic dma_transfer make(bit write, int client, int beats, int offset,
+                                       int stride = 1);
     dma_transfer transfer;
     addr_t base = addr_t'(next_window) << WindowShift;
     logic [3:0] tag = 4'($urandom_range(15));
-    transfer = new(next_id, write, client, base + addr_t'(offset), beats, tag);
-    owner[next_window] = transfer;
-    owner[next_window+1] = transfer;
-    next_window += 2;
+    int windows;
+    transfer = new(next_id, write, client, base + addr_t'(offset), beats, stride, tag);
+    windows  = int'((longint'(offset) + longint'(transfer.span_bytes()) - 1) >> WindowShift) + 1;
+    for (int w = 0; w < windows; w++) owner[next_window+w] = transfer;
+    next_window += windows + 1;
     next_id++;
     if (transfer.burst_addr.size() > 1) cover_page_cross++;
+    if (stride_class(stride) >= 0) cover_strides[stride_class(stride)]++;
     return transfer;
+  endfunction
+
+  function automatic int random_stride();
+    int unsigned pick = $urandom_range(99);
+    int strides[8] = '{1, 2, 3, 4, 5, 7, 64, 65535};
+    if (!chance(strided_pct)) return 1;
+    if (pick < 70) return strides[$urandom_range(7)];
+    if (pick < 85) return int'($urandom_range(32, 5));
+    return int'($urandom_range(65535, 1));
+  endfunction
+
+  // wide strides cost a burst per sample and a window per megabyte of span
+  function automatic int limit_beats(int beats, int stride);
+    int most = (stride <= 4) ? beats : 24;
+    if (stride > 4096) most = 2;
+    return (beats > most) ? most : beats;
   endfunction
 
   function automatic int random_offset();
@@ -138,12 +173,12 @@ module dma_tb;
     return (beats > max_beats) ? max_beats : beats;
   endfunction
 
-  function automatic void queue_read(int client, int beats, int offset);
-    rd_pending[client].push_back(make(0, client, beats, offset));
+  function automatic void queue_read(int client, int beats, int offset, int stride = 1);
+    rd_pending[client].push_back(make(0, client, limit_beats(beats, stride), offset, stride));
   endfunction
 
-  function automatic void queue_write(int client, int beats, int offset);
-    wr_pending[client].push_back(make(1, client, beats, offset));
+  function automatic void queue_write(int client, int beats, int offset, int stride = 1);
+    wr_pending[client].push_back(make(1, client, limit_beats(beats, stride), offset, stride));
   endfunction
 
   function automatic bit quiet();
@@ -185,8 +220,12 @@ module dma_tb;
     k = transfer.bursts_issued;
     check(!transfer.write && transfer.accepted && !transfer.abandoned && !transfer.finished,
           $sformatf("AR at %h for transfer %0d that is not an open read", addr, transfer.id));
-    check(!transfer.error_seen, $sformatf(
-          "AR at %h issued after an error on transfer %0d", addr, transfer.id));
+    check(!transfer.r_error_seen || cycle <= transfer.r_error_cycle + 2, $sformatf(
+          "AR at %h of transfer %0d presented %0d cycles after its R error",
+          addr,
+          transfer.id,
+          cycle - transfer.r_error_cycle
+          ));
     if (k >= transfer.burst_addr.size()) begin
       check(0, $sformatf("AR at %h beyond the end of transfer %0d", addr, transfer.id));
       return;
@@ -203,6 +242,7 @@ module dma_tb;
           ));
     transfer.bursts_issued++;
     transfer.beats_issued += int'(axi_req.ar.len) + 1;
+    transfer.advance_covered();
 
     // round robin at burst granularity
     if (fairness_check && last_ar_client == transfer.client) begin
@@ -231,6 +271,7 @@ module dma_tb;
     transfer = owner[window];
     k = transfer.bursts_issued;
     aw_order.push_back(transfer);
+    for (int i = 0; i <= int'(axi_req.aw.len); i++) w_owner.push_back(transfer);
     check(transfer.write && transfer.accepted && !transfer.abandoned && transfer == current_write,
           $sformatf("AW at %h for transfer %0d that is not the open write", addr, transfer.id));
     if (k >= transfer.burst_addr.size()) begin
@@ -251,66 +292,156 @@ module dma_tb;
   endfunction
 
   function automatic void classify_error(dma_transfer transfer);
-    int error_burst = transfer.burst_of(transfer.error_beat);
-    int final_burst = transfer.burst_of(transfer.delivered - 1);
-    if (transfer.delivered == transfer.beats) cover_error_full++;
+    int error_burst = transfer.burst_of(transfer.r_error_beat);
+    int final_burst = transfer.burst_of(transfer.beats_issued - 1);
+    if (transfer.stride != 1) cover_strided_error++;
+    if (transfer.covered == transfer.samples) cover_error_full++;
     else if (final_burst > error_burst) cover_error_later++;
-    else if (transfer.delivered - 1 == transfer.error_beat) cover_error_same_end++;
+    else if (transfer.beats_issued - 1 == transfer.r_error_beat) cover_error_same_end++;
     else cover_error_same_mid++;
+  endfunction
+
+  // R monitor, which ties every bus beat to its transfer through the AR order
+  function automatic void see_r();
+    dma_transfer transfer;
+    if (ar_order.size() == 0) begin
+      check(0, "R beat with no AR before it");
+      return;
+    end
+    transfer = ar_order[0];
+    if (transfer != null) begin
+      if (axi_rsp.r.resp[1] && !transfer.r_error_seen) begin
+        transfer.r_error_seen  = 1;
+        transfer.r_error_cycle = cycle;
+        transfer.r_error_beat  = transfer.r_beats_seen;
+      end
+      transfer.r_beats_seen++;
+    end
+    if (axi_rsp.r.last) begin
+      void'(ar_order.pop_front());
+      reads_outstanding--;
+    end
   endfunction
 
   // read data checker
   function automatic void see_read_beat(int c);
     dma_transfer transfer;
-    addr_t addr;
     int i;
-    bit error;
-    bit expect_last;
+    int missing = 0;
+    bit error = 0;
     if (rd_inflight[c].size() == 0) begin
       check(0, $sformatf("read beat for client %0d with no transfer open", c));
       return;
     end
     transfer = rd_inflight[c][0];
     i = transfer.delivered;
-    addr = transfer.addr + addr_t'(i * BeatBytes);
-    error = read_resp(addr) [1];
     if (i == 0) transfer.first_data_cycle = cycle;
+    else if (int'(cycle - transfer.last_data_cycle) > transfer.worst_gap) begin
+      transfer.worst_gap = int'(cycle - transfer.last_data_cycle);
+    end
     transfer.last_data_cycle = cycle;
-    check(i < transfer.beats_issued, $sformatf(
-          "transfer %0d beat %0d arrived before its AR", transfer.id, i));
-    check(rd_data.data == pattern(addr), $sformatf(
-          "transfer %0d beat %0d data %h, expected %h", transfer.id, i, rd_data.data, pattern(addr)
-          ));
+    check(i < transfer.beats, $sformatf("transfer %0d beat %0d beyond its end", transfer.id, i));
     check(rd_data.tag == transfer.tag, $sformatf(
           "transfer %0d tag %0d, expected %0d", transfer.id, rd_data.tag, transfer.tag));
+
+    // every sample whose bus beat was read, with the errors of those beats
+    for (int j = 0; j < 4; j++) begin
+      int n = 4 * i + j;
+      if (n < transfer.covered) begin
+        addr_t beat = transfer.bus_addr[transfer.sample_beat[n]];
+        logic [31:0] expected = memory_word(beat) [32*transfer.sample_lane[n]+:32];
+        error |= read_resp(beat) [1];
+        check(rd_data.data[32*j+:32] == expected, $sformatf(
+              "transfer %0d (stride %0d) sample %0d is %h, expected %h",
+              transfer.id,
+              transfer.stride,
+              n,
+              rd_data.data[32*j+:32],
+              expected
+              ));
+      end else begin
+        missing++;
+      end
+    end
     check(rd_data.error == error, $sformatf(
           "transfer %0d beat %0d error %0d, expected %0d", transfer.id, i, rd_data.error, error));
-    if (error && !transfer.error_seen) begin
-      transfer.error_seen = 1;
-      transfer.error_beat = i;
+    if (error) transfer.error_seen = 1;
+    if (missing != 0) begin
+      check(rd_data.last && transfer.error_seen, $sformatf(
+            "transfer %0d beat %0d lacks %0d samples but is not a last beat after an error",
+            transfer.id,
+            i,
+            missing
+            ));
+      cover_partial_last++;
     end
-    expect_last = (i + 1 == transfer.beats_issued) && (transfer.beats_issued == transfer.beats || transfer.error_seen);
-    check(rd_data.last == expect_last, $sformatf(
-          "transfer %0d beat %0d of %0d (issued %0d, error %0d) last %0d",
-          transfer.id,
-          i,
-          transfer.beats,
-          transfer.beats_issued,
-          transfer.error_seen,
-          rd_data.last
-          ));
+
     transfer.delivered++;
     if (rd_data.last) begin
-      check(transfer.delivered == transfer.beats || transfer.error_seen, $sformatf(
+      check(transfer.covered == transfer.samples || transfer.error_seen, $sformatf(
             "transfer %0d ended after %0d of %0d beats without error",
             transfer.id,
             transfer.delivered,
             transfer.beats
             ));
+      check(transfer.delivered == (transfer.covered + 3) / 4, $sformatf(
+            "transfer %0d ended after %0d beats, but its %0d bus beats carry %0d samples",
+            transfer.id,
+            transfer.delivered,
+            transfer.beats_issued,
+            transfer.covered
+            ));
       if (transfer.error_seen) classify_error(transfer);
       transfer.finished = 1;
       void'(rd_inflight[c].pop_front());
+    end else begin
+      check(transfer.delivered < transfer.beats, $sformatf(
+            "transfer %0d beat %0d is its final beat but not flagged last", transfer.id, i));
     end
+  endfunction
+
+  // W monitor, strobes on exactly the transfer's samples
+  function automatic void see_w();
+    dma_transfer transfer;
+    int k;
+    strb_t expected = '0;
+    if (w_owner.size() == 0) begin
+      check(0, "W beat with no AW before it");
+      return;
+    end
+    transfer = w_owner.pop_front();
+    if (transfer == null) return;
+    k = transfer.w_bus_sent;
+    transfer.w_bus_sent++;
+    if (k >= transfer.bus_addr.size()) return;
+    for (int lane = 0; lane < 4; lane++) begin
+      int n = transfer.sample_at(k, lane);
+      if (n >= 0) begin
+        expected[4*lane+:4] = transfer.sample_strb(n);
+        check(axi_req.w.data[32*lane+:32] == transfer.sample_data(n), $sformatf(
+              "transfer %0d (stride %0d) W beat %0d lane %0d carries %h, expected sample %0d %h",
+              transfer.id,
+              transfer.stride,
+              k,
+              lane,
+              axi_req.w.data[32*lane+:32],
+              n,
+              transfer.sample_data(
+                  n
+              )
+              ));
+      end
+    end
+    check(axi_req.w.strb == expected, $sformatf(
+          "transfer %0d (stride %0d) W beat %0d strobes %h, expected %h",
+          transfer.id,
+          transfer.stride,
+          k,
+          axi_req.w.strb,
+          expected
+          ));
+    check(axi_req.w.strb != '0, $sformatf(
+          "transfer %0d W beat %0d has no strobe set", transfer.id, k));
   endfunction
 
   function automatic void see_done(int c);
@@ -340,10 +471,29 @@ module dma_tb;
           ));
     if (wr_done.error) cover_b_error++;
     transfer.done_cycle = cycle;
-    for (int i = 0; i < transfer.beats; i++) begin
-      addr_t addr = transfer.addr + addr_t'(i * BeatBytes);
-      if (memory_word(addr) != merge(pattern(addr), transfer.wdata[i], transfer.wstrb[i]))
-        mismatches++;
+    check(transfer.w_bus_sent == transfer.bus_addr.size(), $sformatf(
+          "transfer %0d wrote %0d of %0d bus beats",
+          transfer.id,
+          transfer.w_bus_sent,
+          transfer.bus_addr.size()
+          ));
+    foreach (transfer.bus_addr[k]) begin
+      addr_t addr = transfer.bus_addr[k];
+      data_t expected = pattern(addr);
+      for (int lane = 0; lane < 4; lane++) begin
+        int n = transfer.sample_at(k, lane);
+        if (n >= 0) begin
+          expected = merge(
+              expected,
+              data_t'(transfer.sample_data(
+                  n
+              )) << (32 * lane),
+              strb_t'(transfer.sample_strb(
+                  n)) << (4 * lane)
+          );
+        end
+      end
+      if (memory_word(addr) != expected) mismatches++;
     end
     check(mismatches == 0, $sformatf(
           "transfer %0d has %0d wrong words in memory", transfer.id, mismatches));
@@ -371,6 +521,10 @@ module dma_tb;
       wr_data_queue[c] = kept;
     end
     aw_order.delete();
+    ar_order.delete();
+    w_owner.delete();
+    reads_outstanding = 0;
+    writes_outstanding = 0;
     current_write = null;
     ar_waiting = 0;
     aw_waiting = 0;
@@ -394,10 +548,25 @@ module dma_tb;
       if (wr_req_ready != '0) check($onehot(wr_req_ready), "wr_req_ready_o not one-hot");
 
       // address channels
+      if (axi_rsp.r_valid && axi_req.r_ready) see_r();
       if (axi_req.ar_valid && !ar_waiting) see_ar();
       ar_waiting = axi_req.ar_valid && !axi_rsp.ar_ready;
       if (axi_req.aw_valid && !aw_waiting) see_aw();
       aw_waiting = axi_req.aw_valid && !axi_rsp.aw_ready;
+      if (axi_req.w_valid && axi_rsp.w_ready) see_w();
+
+      // outstanding bursts from address acceptance to the last R beat or to B
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        automatic int window = int'(axi_req.ar.addr >> WindowShift);
+        ar_order.push_back(owner.exists(window) ? owner[window] : null);
+        reads_outstanding++;
+        if (reads_outstanding > peak_reads) peak_reads = reads_outstanding;
+      end
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        writes_outstanding++;
+        if (writes_outstanding > peak_writes) peak_writes = writes_outstanding;
+      end
+      if (axi_rsp.b_valid && axi_req.b_ready) writes_outstanding--;
 
       // read data
       for (int c = 0; c < NumReaders; c++) begin
@@ -415,6 +584,9 @@ module dma_tb;
           check(transfer.accepted && transfer == current_write, $sformatf(
                 "W beat of client %0d taken for a transfer not being served", c));
           if (transfer.w_sent == 0) transfer.first_data_cycle = cycle;
+          else if (int'(cycle - transfer.last_data_cycle) > transfer.worst_gap) begin
+            transfer.worst_gap = int'(cycle - transfer.last_data_cycle);
+          end
           transfer.last_data_cycle = cycle;
           transfer.w_sent++;
           if (transfer.w_sent == transfer.beats) begin
@@ -486,6 +658,7 @@ module dma_tb;
             rd_req[c] <= '{
                 addr: transfer.addr,
                 beats: DmaBeatsWidth'(transfer.beats),
+                stride: StrideWidth'(transfer.stride),
                 tag: DmaTagWidth'(transfer.tag)
             };
           end else begin
@@ -511,6 +684,7 @@ module dma_tb;
             wr_req[c] <= '{
                 addr: transfer.addr,
                 beats: DmaBeatsWidth'(transfer.beats),
+                stride: StrideWidth'(transfer.stride),
                 tag: DmaTagWidth'(transfer.tag)
             };
           end else begin
@@ -590,8 +764,12 @@ module dma_tb;
   task automatic run_random(string name, int transfers, int max_beats, int unsigned resets_wanted);
     longint unsigned start = cycle;
     for (int n = 0; n < transfers; n++) begin
-      for (int c = 0; c < NumReaders; c++) queue_read(c, random_beats(max_beats), random_offset());
-      for (int c = 0; c < NumWriters; c++) queue_write(c, random_beats(max_beats), random_offset());
+      for (int c = 0; c < NumReaders; c++) begin
+        queue_read(c, random_beats(max_beats), random_offset(), random_stride());
+      end
+      for (int c = 0; c < NumWriters; c++) begin
+        queue_write(c, random_beats(max_beats), random_offset(), random_stride());
+      end
     end
     for (int r = 0; r < resets_wanted; r++) begin
       repeat ($urandom_range(3000, 300)) @(posedge clk);
@@ -706,12 +884,15 @@ module dma_tb;
     wait_quiet("B error", 10_000);
   endtask
 
-  task automatic measure(string name, dma_transfer transfer, longint unsigned done_cycle);
+  task automatic measure(string name, dma_transfer transfer, longint unsigned done_cycle,
+                         real target);
     real sustained = real'(transfer.beats) / real'(transfer.last_data_cycle - transfer.first_data_cycle + 1);
-    $display("%-24s %5d beats, first to last beat %5d cycles, %.4f beats/cycle, request to %s %5d",
+    $display("%-30s %5d beats, %6d cycles, %.4f beats/cycle, worst gap %3d, request to %s %6d",
              name, transfer.beats, transfer.last_data_cycle - transfer.first_data_cycle + 1,
-             sustained, transfer.write ? "done" : "last", done_cycle - transfer.accept_cycle);
-    check(sustained >= TargetBeatsPerCycle, $sformatf("%s: %.4f beats/cycle", name, sustained));
+             sustained, transfer.worst_gap, transfer.write ? "done" : "last",
+             done_cycle - transfer.accept_cycle);
+    check(sustained >= target, $sformatf("%s: %.4f beats/cycle, below %.4f", name, sustained, target
+          ));
   endtask
 
   task automatic throughput();
@@ -728,20 +909,142 @@ module dma_tb;
     read_alone = make(0, 1, 4096, 0);
     rd_pending[1].push_back(read_alone);
     wait_quiet("throughput read", 20_000);
-    measure("read, 100-cycle latency", read_alone, read_alone.last_data_cycle);
+    measure("read, 100-cycle latency", read_alone, read_alone.last_data_cycle, TargetBeatsPerCycle);
 
     write_alone = make(1, 0, 4096, 0);
     wr_pending[0].push_back(write_alone);
     wait_quiet("throughput write", 20_000);
-    measure("write, 100-cycle latency", write_alone, write_alone.done_cycle);
+    measure("write, 100-cycle latency", write_alone, write_alone.done_cycle, TargetBeatsPerCycle);
 
     read_both  = make(0, 1, 4096, 0);
     write_both = make(1, 0, 4096, 0);
     rd_pending[1].push_back(read_both);
     wr_pending[0].push_back(write_both);
     wait_quiet("throughput both", 20_000);
-    measure("read beside write", read_both, read_both.last_data_cycle);
-    measure("write beside read", write_both, write_both.done_cycle);
+    measure("read beside write", read_both, read_both.last_data_cycle, TargetBeatsPerCycle);
+    measure("write beside read", write_both, write_both.done_cycle, TargetBeatsPerCycle);
+  endtask
+
+  // Up to stride 4 the bus carries the span at one beat a cycle, so a client beat takes
+  // stride cycles. Wider strides read one sample per burst, eight bursts per round trip of
+  // the latency plus the AR, R and B registers on both sides.
+  function automatic real stride_target(int stride, int latency);
+    if (stride <= 4) return TargetBeatsPerCycle / real'(stride);
+    return 2.0 / real'(latency + 8);
+  endfunction
+
+  task automatic strided_throughput(int latency);
+    int strides[6] = '{1, 2, 3, 4, 5, 64};
+    set_memory(100, 100, latency, latency);
+    rd_ready_pct = 100;
+    wr_valid_pct = 100;
+    request_pct = 100;
+    early_data_pct = 0;
+    r_error_permille = 0;
+    b_error_permille = 0;
+    foreach (strides[k]) begin
+      int beats = (strides[k] <= 4) ? 1024 : 64;
+      dma_transfer read = make(0, 0, beats, 0, strides[k]);
+      dma_transfer write = make(1, 1, beats, 0, strides[k]);
+      peak_reads  = 0;
+      peak_writes = 0;
+      rd_pending[0].push_back(read);
+      wait_quiet("strided read throughput", 100_000);
+      measure($sformatf("read, stride %0d, latency %0d", strides[k], latency), read,
+              read.last_data_cycle, stride_target(strides[k], latency));
+      wr_pending[1].push_back(write);
+      wait_quiet("strided write throughput", 100_000);
+      measure($sformatf("write, stride %0d, latency %0d", strides[k], latency), write,
+              write.done_cycle, stride_target(strides[k], latency));
+      if (strides[k] > 4 && latency >= 20) begin
+        check(peak_reads == MaxOutstanding && peak_writes == MaxOutstanding, $sformatf(
+              "stride %0d reached %0d reads and %0d writes outstanding, expected %0d",
+              strides[k],
+              peak_reads,
+              peak_writes,
+              MaxOutstanding
+              ));
+      end
+    end
+  endtask
+
+  // every listed stride at beat counts and offsets that end mid-page and cross windows
+  task automatic directed_strides();
+    int strides[8] = '{1, 2, 3, 4, 5, 7, 64, 65535};
+    int lengths[4] = '{1, 2, 5, 37};
+    int offsets[3] = '{0, 240, (1 << WindowShift) - 32};
+    set_memory(60, 80, 0, 30);
+    rd_ready_pct = 70;
+    wr_valid_pct = 70;
+    request_pct  = 80;
+    foreach (strides[k]) begin
+      foreach (lengths[m]) begin
+        int offset = offsets[$urandom_range(2)];
+        queue_read(m % 2, lengths[m], offset, strides[k]);
+        queue_write(m % 2, lengths[m], offset, strides[k]);
+      end
+    end
+    wait_quiet("strides", 200_000);
+  endtask
+
+  task automatic strided_error(int stride, int beats, int error_sample, bit expect_cut);
+    dma_transfer transfer = make(0, 1, beats, 0, stride);
+    int bus_beat = transfer.sample_beat[error_sample];
+    forced_r_error[transfer.bus_addr[bus_beat]] = 1;
+    rd_pending[1].push_back(transfer);
+    wait_quiet($sformatf("stride %0d error", stride), 50_000);
+    check(transfer.r_error_seen && transfer.error_seen, $sformatf(
+          "stride %0d: forced error on bus beat %0d not seen (%0d %0d)",
+          stride,
+          bus_beat,
+          transfer.r_error_seen,
+          transfer.error_seen
+          ));
+    if (expect_cut) begin
+      check(transfer.delivered < beats, $sformatf(
+            "stride %0d: error on sample %0d delivered all %0d beats", stride, error_sample, beats
+            ));
+    end
+    $display("stride %0d, error on sample %0d of %0d: %0d bus beats read, %0d client beats",
+             stride, error_sample, 4 * beats, transfer.beats_issued, transfer.delivered);
+  endtask
+
+  task automatic directed_strided_errors();
+    set_memory(100, 100, 100, 100);
+    rd_ready_pct = 100;
+    strided_error(2, 256, 9, 1);
+    strided_error(3, 256, 41, 1);
+    strided_error(4, 128, 2, 1);
+    strided_error(5, 64, 10, 1);
+    strided_error(64, 64, 13, 1);
+    strided_error(65535, 2, 3, 0);
+    strided_error(3, 8, 31, 0);
+    set_memory(40, 60, 0, 10);
+    rd_ready_pct = 50;
+    strided_error(3, 64, 50, 0);
+    strided_error(7, 32, 6, 0);
+  endtask
+
+  // descriptor fetches and completion records keep their stride-1 shapes
+  task automatic directed_queue_shapes();
+    dma_transfer fetch;
+    dma_transfer tail;
+    dma_transfer record;
+    set_memory(100, 100, 3, 3);
+    rd_ready_pct = 100;
+    wr_valid_pct = 100;
+    fetch = make(0, 0, 16, 0);
+    tail = make(0, 0, 2, 224);
+    record = make(1, 1, 1, 48);
+    record.wstrb[0] = '1;
+    rd_pending[0].push_back(fetch);
+    rd_pending[0].push_back(tail);
+    wr_pending[1].push_back(record);
+    wait_quiet("queue shapes", 1_000);
+    check(
+        fetch.bursts_issued == 1 && fetch.delivered == 16 && tail.bursts_issued == 1 &&
+            tail.delivered == 2 && record.bursts_issued == 1 && record.b_seen == 1,
+        "descriptor fetch or record not a single burst");
   endtask
 
   function automatic void report();
@@ -749,6 +1052,8 @@ module dma_tb;
              cover_page_cross, cover_early_data, cover_b_error, resets);
     $display("read errors: all issued %0d, later burst %0d, same burst %0d, on final beat %0d",
              cover_error_full, cover_error_later, cover_error_same_mid, cover_error_same_end);
+    $display("strides 1, 2, 3, 4, 5, 7, 64, 65535: %p, strided read errors %0d, partial last %0d",
+             cover_strides, cover_strided_error, cover_partial_last);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;
@@ -772,8 +1077,13 @@ module dma_tb;
     rst_n = 1'b1;
 
     directed_shapes();
+    directed_queue_shapes();
     directed_round_robin();
     directed_errors();
+    directed_strides();
+    directed_strided_errors();
+
+    strided_pct = 40;
 
     // random traffic, all four clients
     rd_ready_pct = 70;
@@ -814,14 +1124,17 @@ module dma_tb;
     request_pct  = 60;
     run_random("resets", 150, 200, 5);
 
+    strided_pct = 0;
     r_error_permille = 0;
     b_error_permille = 0;
-    fairness_check   = 1;
+    fairness_check = 1;
     set_memory(60, 90, 0, 40);
     run_random("fairness", 80, 100, 0);
     fairness_check = 0;
 
     throughput();
+    strided_throughput(100);
+    strided_throughput(3);
 
     check(cover_error_full > 0, "no read error after the full transfer was issued");
     check(cover_error_later > 0, "no read error with later bursts outstanding");
@@ -829,6 +1142,11 @@ module dma_tb;
     check(cover_error_same_end > 0, "no read error on the final beat of the newest burst");
     check(cover_b_error > 0 && cover_early_data > 0 && resets > 0,
           "write error, early data or reset not covered");
+    check(cover_strided_error > 0 && cover_partial_last > 0,
+          "no strided read error or no partial last beat");
+    foreach (cover_strides[k]) begin
+      check(cover_strides[k] > 0, $sformatf("stride class %0d not covered", k));
+    end
     report();
   end
 

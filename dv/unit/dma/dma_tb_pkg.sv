@@ -85,14 +85,22 @@ package dma_tb_pkg;
     return 2'b00;
   endfunction
 
+  // one client transfer and the bus beats the specification gives it
   class dma_transfer;
     int id;
     bit write;
     int client;
     addr_t addr;
     int beats;
+    int stride;
+    int samples;
     logic [3:0] tag;
     bit early_data;
+
+    // bus beats in address order, and the beat and lane of every sample
+    addr_t bus_addr[$];
+    int sample_beat[];
+    int sample_lane[];
 
     // bursts the specification asks for
     addr_t burst_addr[$];
@@ -105,54 +113,119 @@ package dma_tb_pkg;
     longint unsigned accept_cycle;
     int bursts_issued;
     int beats_issued;
+    int covered;
     int delivered;
     bit error_seen;
-    int error_beat;
+    bit r_error_seen;
+    longint unsigned r_error_cycle;
+    int r_error_beat;
+    int r_beats_seen;
     longint unsigned present_cycle;
     longint unsigned first_data_cycle;
     longint unsigned last_data_cycle;
     longint unsigned done_cycle;
+    int worst_gap;
 
     // write payload and responses
     data_t wdata[];
     strb_t wstrb[];
     int w_sent;
+    int w_bus_sent;
     longint unsigned w_last_cycle;
     int b_seen;
     bit b_error;
 
-    function new(int id, bit write, int client, addr_t addr, int beats, logic [3:0] tag);
-      addr_t start = addr;
-      int left = beats;
+    function new(int id, bit write, int client, addr_t addr, int beats, int stride,
+                 logic [3:0] tag);
       this.id = id;
       this.write = write;
       this.client = client;
       this.addr = addr;
       this.beats = beats;
+      this.stride = stride;
+      this.samples = 4 * beats;
       this.tag = tag;
-      while (left > 0) begin
-        int room = (PageBytes - int'(start[7:0])) / BeatBytes;
-        int count = (left < room) ? left : room;
-        burst_addr.push_back(start);
-        burst_beats.push_back(count);
-        start += addr_t'(count * BeatBytes);
-        left -= count;
+      sample_beat = new[samples];
+      sample_lane = new[samples];
+
+      // sample n is the word at addr + 4 * n * stride
+      for (int n = 0; n < samples; n++) begin
+        addr_t word = addr + addr_t'(4 * longint'(n) * longint'(stride));
+        addr_t beat = {word[39:4], 4'h0};
+        sample_lane[n] = int'(word[3:2]);
+        if (stride <= 4) begin
+          while (bus_addr.size() == 0 || bus_addr[$] < beat) begin
+            bus_addr.push_back((bus_addr.size() == 0) ? addr : bus_addr[$] + BeatBytes);
+          end
+        end else begin
+          bus_addr.push_back(beat);
+        end
+        sample_beat[n] = bus_addr.size() - 1;
       end
+
+      // span beats in bursts of up to 16 within 256 bytes, else one burst per sample
+      if (stride <= 4) begin
+        int k = 0;
+        while (k < bus_addr.size()) begin
+          int room = (PageBytes - int'(bus_addr[k][7:0])) / BeatBytes;
+          int left = bus_addr.size() - k;
+          int count = (left < room) ? left : room;
+          burst_addr.push_back(bus_addr[k]);
+          burst_beats.push_back(count);
+          k += count;
+        end
+      end else begin
+        foreach (bus_addr[k]) begin
+          burst_addr.push_back(bus_addr[k]);
+          burst_beats.push_back(1);
+        end
+      end
+
       if (write) begin
         wdata = new[beats];
         wstrb = new[beats];
         for (int i = 0; i < beats; i++) begin
           wdata[i] = {$urandom, $urandom, $urandom, $urandom};
-          wstrb[i] = ($urandom_range(99) < 70) ? '1 : strb_t'($urandom);
+          if (stride == 1 && $urandom_range(99) >= 70) begin
+            wstrb[i] = strb_t'($urandom);
+            if (wstrb[i] == '0) wstrb[i] = 16'h0001;
+          end else begin
+            wstrb[i] = '1;
+          end
         end
       end
     endfunction
 
-    function automatic int burst_of(int beat);
+    function automatic int span_bytes();
+      return int'(bus_addr[$] - addr) + BeatBytes;
+    endfunction
+
+    function automatic logic [31:0] sample_data(int n);
+      return wdata[n/4][32*(n%4)+:32];
+    endfunction
+
+    function automatic logic [3:0] sample_strb(int n);
+      return wstrb[n/4][4*(n%4)+:4];
+    endfunction
+
+    // the sample in a lane of a bus beat, or -1
+    function automatic int sample_at(int bus_beat, int lane);
+      longint word = (longint'(bus_addr[bus_beat] - addr) >> 2) + longint'(lane);
+      if (word % longint'(stride) != 0) return -1;
+      if (word / longint'(stride) >= longint'(samples)) return -1;
+      return int'(word / longint'(stride));
+    endfunction
+
+    // bus beats presented on AR so far decide which samples can arrive
+    function automatic void advance_covered();
+      while (covered < samples && sample_beat[covered] < beats_issued) covered++;
+    endfunction
+
+    function automatic int burst_of(int bus_beat);
       int end_beat = 0;
       foreach (burst_beats[k]) begin
         end_beat += burst_beats[k];
-        if (beat < end_beat) return k;
+        if (bus_beat < end_beat) return k;
       end
       return -1;
     endfunction
