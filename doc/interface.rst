@@ -304,11 +304,8 @@ The number of passes of a job is ceil(P2 / 3) + P3 + P5. Each fetched descriptor
    * - 5
      - ``ADDRESS``
      - ``SRC`` or ``DST`` is not a multiple of 16, or the last byte of the input or output span lies at or beyond 2^40
-   * - 9
-     - ``NOT_SUPPORTED``
-     - a feature listed under current limitations
 
-Errors found later carry codes 7 (``LOAD``, an R error during the load) and 8 (``DRAIN``, a B error during the drain). Code 0 is success.
+Errors found later carry codes 7 (``LOAD``, an R error during the load) and 8 (``DRAIN``, a B error during the drain). Code 0 is success, and code 9 is reserved.
 
 Completion ring
 ---------------
@@ -667,12 +664,3 @@ Reset
 Reset is asynchronous in assertion and is released synchronously to ``clk_i`` by the system. It clears every register to the reset value in the map, forgets every fetched descriptor and every job in flight, and frees every buffer. Buffer contents are undefined after reset. While ``rst_ni`` is low every VALID and READY output of both interfaces is low and ``irq_o`` is low, so no port accepts a transfer. The register port accepts an access in the first cycle after ``rst_ni`` rises.
 
 ``rst_ni`` is ARESETn of both interfaces, so the interconnect ports attached to the block must be reset with it, as the AXI protocol requires. To reset the block alone, software first clears ``CTRL.ENABLE`` and waits for ``STATUS.IDLE``. After that no transaction is outstanding and reset loses no completed work.
-
-Current limitations
--------------------
-
-These features are specified above but not yet built. A job that needs one completes with ``NOT_SUPPORTED`` (code 9) once every other check has passed, with no buffer claimed and no bus transfer.
-
-* fixed and unscaled modes
-* ``SRC_STRIDE`` or ``DST_STRIDE`` other than 1
-* ``FENCE`` set
