@@ -26,7 +26,7 @@ The plan was reviewed before design work began by reviewers who had only the req
      - With one context per stage a 12-point load holds its stage for about 104 cycles of read latency, so jobs complete at most one per 104 cycles, and compute cannot overlap one job's tail with the next job's head.
      - high
      - The load holds two contexts, compute has a read side and a write side, the drain hands its job on at the last W beat and the completion stage queues drained jobs until their B responses return.
-     - ``make test-compute`` checks that back-to-back jobs leave no gap in compute. The small-job rate test needs 12-point jobs and is not built yet.
+     - ``make test-compute`` checks that back-to-back jobs leave no gap in compute. The top-level ``perf`` test measures 12-point inverse jobs with eight queued against 96 cycles per job.
    * - 4
      - When the buffer a finishing job last read returns to the free pool, a waiting load can take it, and the next compute job then waits about 1,050 cycles for a destination.
      - high
@@ -41,7 +41,7 @@ The plan was reviewed before design work began by reviewers who had only the req
      - An inverse unscaled 128-point job with x[0] = x[64] = (0, 16384) ends with Q = -32768, and a plain negation at the drain wraps to -32768 with no saturation counted.
      - high
      - Negations work one bit wider: at the load after sign extension, at the drain before the saturating conversion and in the trivial-twiddle path.
-     - ``conjugate`` runs the case in dynamic mode. Unscaled and fixed modes are not built yet.
+     - ``conjugate`` runs the case in dynamic mode, ``modes`` in fixed and unscaled modes and ``dynamic_stress`` with Q = -32768 on inverse jobs of every size.
    * - 7
      - After a B error on a completion record, the slot keeps an older record with OK status, and software takes it for the new job's record.
      - medium
@@ -92,3 +92,13 @@ The plan was reviewed before design work began by reviewers who had only the req
      - high
      - The output shift is taken from the final range, as in finding 14, which lifts the worst Gaussian job to 81 dB in the model.
      - ``make accuracy`` and ``make accuracy-model``
+   * - 17
+     - With the drain holding up to eight jobs, a full completion ring stops the result queue while the drain's writes keep completing, and a done queue sized for two results and one spare overflows (``ring_full`` and ``reset`` stopped on the completion stage's room assertion).
+     - high
+     - The done queue holds ``Cfg.cpl_depth`` + ``Cfg.drain_contexts`` + 1 entries, one for every job whose write can complete before its result is taken.
+     - ``ring_full`` and ``reset`` at every seed of ``make test-top``
+   * - 18
+     - A fenced job waits until the completion stage's oldest owed record has its own sequence number. If a write to ``DRING_SIZE`` cleared the sequence counter while the completion stage kept its count, a fenced job after the resize would wait forever.
+     - high
+     - Only reset clears the sequence counter and the completion stage's count, so both stay equal across ring resizes.
+     - Checked by reading the queue and completion RTL. No test resizes the ring between fenced jobs yet.
