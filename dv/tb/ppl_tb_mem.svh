@@ -52,6 +52,7 @@ class ppl_tb_mem;
   int unsigned w_ready_pct = 100;
   int unsigned r_valid_pct = 100;
   int unsigned b_valid_pct = 100;
+  int unsigned b_delay_min = 0;
   int unsigned b_delay_max = 0;
 
   ppl_tb_fault faults[$];
@@ -143,7 +144,9 @@ class ppl_tb_mem;
     w_ready_pct  = 100;
     r_valid_pct  = 100;
     b_valid_pct  = 100;
-    b_delay_max  = 0;
+    // the B of a burst comes 100 cycles after its last W beat, like a read's data
+    b_delay_min  = 99;
+    b_delay_max  = 99;
   endfunction
 
   function void set_random(ppl_tb_rand knob);
@@ -154,6 +157,7 @@ class ppl_tb_mem;
     w_ready_pct  = knob.range(20, 100);
     r_valid_pct  = knob.range(20, 100);
     b_valid_pct  = knob.range(20, 100);
+    b_delay_min  = 0;
     b_delay_max  = knob.range(0, 20);
   endfunction
 
@@ -347,7 +351,7 @@ class ppl_tb_mem;
     while (writes.size() > 0 && writes[0].data.size() == writes[0].len + 1) begin
       ppl_tb_burst burst = writes.pop_front();
       store(burst);
-      burst.due = cycle + rng.range(0, b_delay_max) + 1;
+      burst.due = cycle + rng.range(b_delay_min, b_delay_max) + 1;
       responses.push_back(burst);
     end
 
