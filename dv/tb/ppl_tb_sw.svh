@@ -225,6 +225,15 @@ class ppl_tb_sw;
     handled = 0;
     read_reg(RegCringProd, value);
     producer = value[15:0];
+
+    // A record found by its phase can be ahead of CRING_PROD until its write response
+    // returns, by at most the records whose writes are in flight.
+    if ($signed(16'(producer - consumed)) < 0) begin
+      if (16'(consumed - producer) > 16'(ppl_pkg::DefaultCfg.max_writes))
+        ppl_tb_log::error($sformatf("CRING_PROD %0d lags %0d records found by phase", producer,
+                                    consumed));
+      return;
+    end
     if (16'(producer - consumed) > pending()) begin
       ppl_tb_log::error(
           $sformatf("CRING_PROD %0d ahead of the %0d records due", producer, consumed + pending()));
