@@ -70,12 +70,16 @@ class ppl_test_fence extends ppl_tb_test;
     env.mem.set_performance();
     env.mem.latency_min = 20;
     env.mem.latency_max = 20;
+    // a record found by its phase may still owe its write response, so the engine is idle
+    // only once STATUS.IDLE is set
     probe.push_back(env.gen.legal(9, 0, "gauss"));
+    env.sw.wait_idle();
     env.sw.run_jobs(probe);
     plain_delay = probe[0].first_ar_cycle - env.sw.kick_cycle;
     probe.delete();
     probe.push_back(env.gen.legal(9, 0, "gauss"));
     probe[0].desc.fence = 1;
+    env.sw.wait_idle();
     env.sw.run_jobs(probe);
     fenced_delay = probe[0].first_ar_cycle - env.sw.kick_cycle;
     $display("fence: first input read %0d cycles after the kick, %0d when fenced", plain_delay,
