@@ -1,0 +1,179 @@
+Synthesis
+=========
+
+The block is synthesized with the stock OpenROAD flow in ``$FLOW_HOME`` for ASAP7 at 614.4 MHz (1,627.6 ps). Yosys reads the RTL through ``read_slang`` with ``SYNTHESIS`` defined, and the sample buffers map to ``fakeram7_256x32`` and ``fakeram_512x8`` macros inside ``ppl_sram_sp``. ``syn/config.mk`` holds the flow settings and ``syn/ppl_fft_top.sdc`` the constraints. Timing is checked with ideal clocks and no wire load at the slow corner (WC), so the figures are not sign-off figures.
+
+.. code-block:: text
+
+   TMPDIR=/tmp make synth JOBS=4
+
+The flow runs in ``build/syn``, and ``syn/report.tcl`` then times the netlist ``1_synth.odb`` and writes ``build/syn/timing.txt``. The target fails if no worst slack is reported. Synthesis of the full design takes 25 to 35 minutes on a shared machine, most of it in ABC on the butterfly, windows and bank crossbars.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - value
+   * - clock ``clk_i``
+     - 1,627.6 ps, ideal, 30 ps uncertainty
+   * - input and output delay, max
+     - 30 % of the period (488.3 ps)
+   * - input and output delay, min
+     - 20 ps
+   * - ``rst_ni``
+     - false path
+
+The reset is asynchronous at every flop and is released by a synchronizer outside the block. It is left untimed here because the reset net is unbuffered before placement, and it must be timed as a recovery and removal check after placement.
+
+Report
+------
+
+``timing.txt`` contains these sections, each line of results starting with ``synth:``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - section
+     - contents
+   * - cells and area per unit
+     - cells, flip-flops and area of each unit and of its main children
+   * - twiddle ports
+     - cells in the fanin cone of each ``ppl_twiddle`` output register
+   * - worst setup endpoints
+     - the 25 worst endpoints with slack, logic levels, start and end unit
+   * - endpoints within 500 ps
+     - per end unit, the count of endpoints with less than 500 ps of slack, the failing count and the worst one
+   * - full paths
+     - the five worst paths in full, worst slack, total negative slack, cell count and area
+
+Logic levels count the cells between the launch and capture registers, buffers included.
+
+Per-unit statistics
+~~~~~~~~~~~~~~~~~~~
+
+The flow runs with ``SYNTH_HIERARCHICAL = 1``. Yosys keeps every module whose estimated size exceeds ``SYNTH_MINIMUM_KEEP_SIZE`` (1,000 NAND2 equivalents, the ASAP7 default) as its own module, and flattens smaller ones into their parent. ``read_slang`` gives every instance its own module, so each kept instance keeps its instance path in the final netlist. ``report.tcl`` sums the cells and area of every instance under a path prefix of the linked netlist, so a row includes all its children.
+
+This method has these limits:
+
+- A flattened module has no row of its own. Its registers keep their hierarchical names, but the gates that ABC creates are named after the parent, so its logic is counted in the parent. This applies to ``ppl_bank_map``, ``ppl_digit_reverse``, ``ppl_dma_split``, ``ppl_dma_arbiter`` and the small FIFOs. The logic of ``ppl_dma`` itself is flattened into the top level, so only its registers and the kept read and write sides count as DMA.
+- Constants are not propagated across a kept boundary, so the hierarchical netlist is a little larger than a flat one.
+- The twiddle port cones start at each port's address register, so they contain the port's tables and sign restore. The folding in stage 1 is the rest of the unit.
+
+Results
+-------
+
+The figures below belong to commit d2e182f. Worst setup slack at the slow corner is +249.3 ps with no failing endpoint. The netlist has 484,030 cells (46,026 flip-flops and 96 SRAM macros) and 90,201 um^2 of cell area, of which the macros take 28,090 um^2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - instance
+     - cells
+     - flip-flops
+     - area (um^2)
+   * - descriptor queue
+     - ``u_job_queue``
+     - 15,882
+     - 2,903
+     - 2,312
+   * - DMA
+     - ``u_dma``
+     - 8,706
+     - 1,041
+     - 1,138
+   * - load
+     - ``u_load``
+     - 77,493
+     - 8,921
+     - 10,354
+   * - load window
+     - ``u_load/u_window``
+     - 56,051
+     - 4,775
+     - 7,153
+   * - load map
+     - ``u_load/u_map``
+     - 15,454
+     - 2,940
+     - 2,331
+   * - compute
+     - ``u_compute``
+     - 209,485
+     - 18,699
+     - 27,355
+   * - twiddle unit
+     - ``u_compute/u_twiddle``
+     - 22,509
+     - 345
+     - 2,362
+   * - butterfly
+     - ``u_compute/u_butterfly``
+     - 152,629
+     - 10,894
+     - 19,688
+   * - complex multipliers (8)
+     - ``u_compute/u_butterfly/gen_cmul``
+     - 91,192
+     - 2,976
+     - 11,004
+   * - kernel
+     - ``u_compute/u_butterfly/u_kernel``
+     - 44,898
+     - 5,327
+     - 6,370
+   * - drain
+     - ``u_drain``
+     - 107,028
+     - 10,882
+     - 13,073
+   * - drain window
+     - ``u_drain/u_window``
+     - 62,672
+     - 3,847
+     - 6,973
+   * - buffer pool
+     - ``u_buffer_pool``
+     - 56,363
+     - 1,824
+     - 34,659
+   * - rest (registers, plan, completion, top level)
+     - 
+     - 9,073
+     - 1,756
+     - 1,311
+
+Compute is the largest unit by cells (43 %) and by logic area. The buffer pool has the largest area because it contains the macros.
+
+Cell count
+~~~~~~~~~~
+
+The eight complex multipliers are the largest single item, at 91,192 cells (about 11,400 each, 19 % of the design). The load and drain windows follow with 56,051 and 62,672 cells, mostly multiplexers around their row storage. The bank crossbars take 56,267 cells. Of these, 32,672 are the address and write data multiplexers of the 32 banks and 23,595 are at the pool level (read return, port registers and the free list). The Winograd and radix-8 kernel takes 44,898 cells.
+
+The twiddle tables are small by comparison. The fanin cones of the seven ports hold 22,195 cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ports
+     - tables
+     - cells per port
+   * - 0, 1
+     - 4,096, 729 and 125 points
+     - 4,620 to 4,671
+   * - 2, 3
+     - 4,096 and 125 points
+     - 2,823 to 2,834
+   * - 4, 5, 6
+     - 4,096 points
+     - 2,399 to 2,438
+
+The seven copies of the 4,096-point octant table therefore take about 16,900 cells (3.5 % of the design), the two 729-point tables about 1,800 cells each and the four 125-point tables about 400 cells each.
+
+Critical paths
+~~~~~~~~~~~~~~
+
+The only endpoints with less than 400 ps of slack are in the butterfly. The worst paths run from the operand registers through a 26-level partial-product tree into the high partial sum registers of the complex multipliers (``y_c_high_q``, ``x_c_high_q``). The next group ends at the store registers (365.6 ps, 25 levels from the kernel). Outside the butterfly, the worst endpoints are in the completion unit (481.4 ps from an input port).
