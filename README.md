@@ -73,6 +73,20 @@ These are the commands that CI runs through `.ci/run`. `make test` runs the unit
 | cells after synthesis, including 96 SRAM macros | 484,030 | none | `make synth` |
 | area after synthesis | 90,201 um^2 | none | `make synth` |
 
+Cells and area per unit after synthesis (`make synth`, hierarchical, so small modules count in their parent):
+
+| unit | cells | area (um^2) |
+|---|---|---|
+| descriptor queue | 15,882 | 2,312 |
+| DMA | 8,706 | 1,138 |
+| load, with its 56,051-cell window | 77,493 | 10,354 |
+| compute, with twiddle unit and butterfly | 209,485 | 27,355 |
+| twiddle unit | 22,509 | 2,362 |
+| butterfly, with 91,192 cells in its eight complex multipliers | 152,629 | 19,688 |
+| drain, with its 62,672-cell window | 107,028 | 13,073 |
+| buffer pool, with 96 SRAM macros of 28,090 um^2 | 56,363 | 34,659 |
+| registers, plan, completion and top level | 9,073 | 1,311 |
+
 The synthesis figures come from the stock OpenROAD flow with ideal clocks and no wires, and the asynchronous reset is left untimed until placement, so they are not sign-off figures. `doc/synthesis.rst` breaks cells and area down by unit. The compute stage is the largest unit (43 % of the cells), and its eight complex multipliers are the largest single item, ahead of the load and drain windows and the bank crossbars.
 
 ## Known issues
