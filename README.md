@@ -98,6 +98,7 @@ The synthesis figures come from the stock OpenROAD flow with ideal clocks and no
 - Coverage (90 % of lines and branches with the test plan's cover points) is not built, and CI does not run it.
 - `make pnr` is not set up, and no gate-level simulation has been run.
 - The SymbiYosys proofs cover the sizes up to 128 points as bounded checks that reach past the end of each pass or job. The load and drain proofs feed a beat on every cycle, so stalls are covered only by the Verilator run of the same harnesses (`doc/formal.rst`).
+- The client-beat rate of each stride class is measured by the DMA unit test (`make test-dma`). The top-level `strides` test checks the data, the burst shapes and the untouched words between samples, but does not measure the rate.
 - No test resizes the descriptor ring between fenced jobs. The fence compares sequence numbers that only reset clears, which was checked by reading the RTL.
 - No test reaches the hold of `SAT_COUNT` at 65,535.
 - The reference model's self-check allows 2 lsb instead of 1 lsb on full-scale DC and alternating-sign inputs at precoding sizes, and 1.25 lsb rms instead of 1.0 on impulses. The tighter bounds were missed by 1.05 lsb at 972 and 1,944 points and by 1.045 lsb at 1,024 points, and the figures were traced by hand through the specification's arithmetic.
