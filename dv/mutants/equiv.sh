@@ -59,6 +59,23 @@ while read -r source; do
   esac
 done < "$work/sources.txt"
 
+# Identical netlists are equivalent without a proof. A fault in an index that is out of range
+# usually elaborates to the same netlist, so both sides are elaborated the same way and compared
+# without their source locations before eqy is run.
+for side in gold gate; do
+  if [ "$side" = gold ]; then sources=("${gold[@]}"); else sources=("${gate[@]}"); fi
+  yosys -q -p "read_slang -DSYNTHESIS --top $module ${sources[*]}; prep -top $module; memory_map;
+    opt -full; clean -purge; attrmap -remove src; attrmap -modattr -remove src; rename -enumerate; write_rtlil $work/$side.il" \
+    > "$work/$side.log" 2>&1 || {
+    echo "equiv.sh: elaboration of the $side side failed, see $work/$side.log" >&2
+    exit 1
+  }
+done
+if cmp -s "$work/gold.il" "$work/gate.il"; then
+  echo "$id: $module elaborates to an identical netlist, proven equivalent"
+  exit 0
+fi
+
 # The sat strategy skips a partition that holds a memory, so case tables that proc turns into
 # ROMs are mapped to logic first. A pass is an induction proof and holds for every cycle, while
 # the depth only bounds the search and an induction that has not closed by then fails.

@@ -52,7 +52,7 @@ make -j4 --output-sync=target lint test elab formal
 make mutants MUTANT_JOBS=6
 ```
 
-These are the commands that CI runs through `.ci/run`. `make test` runs the unit testbenches under `dv/unit/`, the reference model's self-check, every top-level test with its fixed seed, including the throughput and small-job measurements of the `perf` test, and the accuracy run. `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and their simulation. `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks that its test fails, or proves it equivalent with eqy. Other targets are `make accuracy`, `make accuracy-model` and `make synth`.
+These are the commands that CI runs through `.ci/run`. `make test` runs the unit testbenches under `dv/unit/`, the reference model's self-check, every top-level test with its fixed seed, including the throughput and small-job measurements of the `perf` test, and the accuracy run. `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and their simulation. `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks that its test fails, or proves it equivalent, either because both copies elaborate to an identical netlist or with eqy. Other targets are `make accuracy`, `make accuracy-model` and `make synth`.
 
 ## Measured results
 
@@ -103,4 +103,4 @@ The synthesis figures come from the stock OpenROAD flow with ideal clocks and no
 - No test reaches the hold of `SAT_COUNT` at 65,535.
 - The reference model's self-check allows 2 lsb instead of 1 lsb on full-scale DC and alternating-sign inputs at precoding sizes, and 1.25 lsb rms instead of 1.0 on impulses. The tighter bounds were missed by 1.05 lsb at 972 and 1,944 points and by 1.045 lsb at 1,024 points, and the figures were traced by hand through the specification's arithmetic.
 - `dv/tb/ppl_tb_sw.svh` misreads `CRING_PROD` when software finds records by phase while write responses are slow, so the performance test finds records through `CRING_PROD`.
-- Two planted faults of `dv/mutants/mutants.tsv` are waived (m10 and m29), each with its reason in the table. Seven more (m15, m23, m26, m32, m34, m41, m42) are proved equivalent by eqy instead of being caught by a test.
+- Two planted faults of `dv/mutants/mutants.tsv` are waived (m10 and m29), each with its reason in the table. Seven more (m15, m23, m26, m32, m34, m41, m42) are proved equivalent instead of being caught by a test: m26, m32 and m34 elaborate to the same netlist as the RTL, and eqy proves the others.
