@@ -95,6 +95,7 @@ The synthesis figures come from the stock OpenROAD flow with ideal clocks and no
 - A stream of back-to-back 12-point drains leaves up to 4 idle cycles between jobs against the drain testbench's limit of 3. The case stays in `make test-buffers-drain` and is reported there as a known issue instead of a failure. It does not limit the small-job rate, which the load and the memory latency set.
 - The throughput run meets its target with 65 cycles to spare. The compute stage is busy for every cycle it can be, so more margin needs the first load or the last drain to be hidden.
 - The cell count has not been reduced. The multipliers, the load and drain windows and the bank crossbars dominate it (`doc/synthesis.rst`), and none of them was replaced by a smaller structure.
+- `.ci/run` takes about 16 minutes on an eight-core machine (lint, test, elab and formal side by side, then 38 planted faults), above the ten minutes the suites without formal aim at.
 - Coverage (90 % of lines and branches with the test plan's cover points) is not built, and CI does not run it.
 - `make pnr` is not set up, and no gate-level simulation has been run.
 - The SymbiYosys proofs cover the sizes up to 128 points as bounded checks that reach past the end of each pass or job. The load and drain proofs feed a beat on every cycle, so stalls are covered only by the Verilator run of the same harnesses (`doc/formal.rst`).
