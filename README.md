@@ -103,5 +103,4 @@ The synthesis figures come from the stock OpenROAD flow with ideal clocks and no
 - No test resizes the descriptor ring between fenced jobs. The fence compares sequence numbers that only reset clears, which was checked by reading the RTL.
 - No test reaches the hold of `SAT_COUNT` at 65,535.
 - The reference model's self-check allows 2 lsb instead of 1 lsb on full-scale DC and alternating-sign inputs at precoding sizes, and 1.25 lsb rms instead of 1.0 on impulses. The tighter bounds were missed by 1.05 lsb at 972 and 1,944 points and by 1.045 lsb at 1,024 points, and the figures were traced by hand through the specification's arithmetic.
-- `dv/tb/ppl_tb_sw.svh` misreads `CRING_PROD` when software finds records by phase while write responses are slow, so the performance test finds records through `CRING_PROD`.
 - Two planted faults of `dv/mutants/mutants.tsv` are waived (m10 and m29), each with its reason in the table. Seven more (m15, m23, m26, m32, m34, m41, m42) are proved equivalent instead of being caught by a test: m26, m32 and m34 elaborate to the same netlist as the RTL, and eqy proves the others.
