@@ -29,8 +29,8 @@ module ppl_drain_index
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned CreditWidth = $clog2(QueueDepth + 1);
 
-  typedef logic [MaxDigits3-1:0][Digit3Width-1:0] digits3_t;
-  typedef logic [MaxDigits5-1:0][Digit5Width-1:0] digits5_t;
+  typedef ppl_digits3_t digits3_t;
+  typedef ppl_digits5_t digits5_t;
 
   // what a beat carries beside its storage indices
   typedef struct packed {
@@ -65,41 +65,11 @@ module ppl_drain_index
     return count;
   endfunction
 
-  // k mod 3^p3 stepped by four, which is 11 in base 3
-  function automatic digits3_t step3(digits3_t value, logic [2:0] count);
-    digits3_t result;
-    logic carry;
-    logic [Digit3Width:0] sum;
-    carry = 1'b0;
-    for (int unsigned position = 0; position < MaxDigits3; position++) begin
-      sum = (Digit3Width + 1)'(value[position]) + (Digit3Width + 1)'(position < 2) +
-          (Digit3Width + 1)'(carry);
-      carry = sum >= 3;
-      if (carry) begin
-        sum = sum - 3;
-      end
-      result[position] = (position < 32'(count)) ? sum[Digit3Width-1:0] : '0;
-    end
-    return result;
-  endfunction
-
-  // k mod 5^p5 stepped by four
-  function automatic digits5_t step5(digits5_t value, logic [1:0] count);
-    digits5_t result;
-    logic carry;
-    logic [Digit5Width:0] sum;
-    carry = 1'b0;
-    for (int unsigned position = 0; position < MaxDigits5; position++) begin
-      sum = (Digit5Width + 1)'(value[position]) + (Digit5Width + 1)'(position == 0 ? 4 : 0) +
-          (Digit5Width + 1)'(carry);
-      carry = sum >= 5;
-      if (carry) begin
-        sum = sum - 5;
-      end
-      result[position] = (position < 32'(count)) ? sum[Digit5Width-1:0] : '0;
-    end
-    return result;
-  endfunction
+  // four is 11 in base 3 and 4 in base 5
+  localparam digits3_t FourDigits3 = {
+    {(MaxDigits3 - 2) * Digit3Width{1'b0}}, Digit3Width'(1), Digit3Width'(1)
+  };
+  localparam digits5_t FourDigits5 = {{(MaxDigits5 - 1) * Digit5Width{1'b0}}, Digit5Width'(4)};
 
   // job intake, the next job starts in the cycle of the last launch
   logic                           active_q;
@@ -203,8 +173,8 @@ module ppl_drain_index
         digit3_q[lane] <= first3;
         digit5_q[lane] <= first5;
       end else if (launch) begin
-        digit3_q[lane] <= step3(digit3_q[lane], plan_q.p3);
-        digit5_q[lane] <= step5(digit5_q[lane], plan_q.p5);
+        digit3_q[lane] <= add_digits3(digit3_q[lane], FourDigits3, plan_q.p3);
+        digit5_q[lane] <= add_digits5(digit5_q[lane], FourDigits5, plan_q.p5);
       end
     end
   end

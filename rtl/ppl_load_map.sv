@@ -32,8 +32,8 @@ module ppl_load_map
   localparam int unsigned OddWidth = 4;
 
   typedef logic [IndexWidth-1:0] index_t;
-  typedef logic [MaxDigits3-1:0][Digit3Width-1:0] digits3_t;
-  typedef logic [MaxDigits5-1:0][Digit5Width-1:0] digits5_t;
+  typedef ppl_digits3_t digits3_t;
+  typedef ppl_digits5_t digits5_t;
 
   // lane j adds j * c_g to the beat base, the beat base advances by 4 * c_g
   typedef struct packed {
@@ -49,39 +49,6 @@ module ppl_load_map
     index_t [MaxDigits3-1:0] place3;
     index_t [MaxDigits5-1:0][Multiples5-1:0] place5;
   } constants_t;
-
-  // digit vectors of p digits, the carry out of the top digit is dropped
-  function automatic digits3_t add3(digits3_t a, digits3_t b, logic [2:0] count);
-    digits3_t sum;
-    logic carry;
-    logic [2:0] total;
-    carry = 1'b0;
-    for (int i = 0; i < MaxDigits3; i++) begin
-      total  = 3'(a[i]) + 3'(b[i]) + 3'(carry);
-      carry  = total >= 3'd3;
-      sum[i] = carry ? Digit3Width'(total - 3'd3) : Digit3Width'(total);
-      if (3'(i) >= count) begin
-        sum[i] = '0;
-      end
-    end
-    return sum;
-  endfunction
-
-  function automatic digits5_t add5(digits5_t a, digits5_t b, logic [1:0] count);
-    digits5_t sum;
-    logic carry;
-    logic [3:0] total;
-    carry = 1'b0;
-    for (int i = 0; i < MaxDigits5; i++) begin
-      total  = 4'(a[i]) + 4'(b[i]) + 4'(carry);
-      carry  = total >= 4'd5;
-      sum[i] = carry ? Digit5Width'(total - 4'd5) : Digit5Width'(total);
-      if (2'(i) >= count) begin
-        sum[i] = '0;
-      end
-    end
-    return sum;
-  endfunction
 
   // times 3 is a shift by one base-3 digit
   function automatic digits3_t times3(digits3_t a, logic [2:0] count);
@@ -144,12 +111,12 @@ module ppl_load_map
       setup.beat_step2 = (plan.c2 << 2) & setup.mask2;
 
       setup.lane_step3[1] = plan.c3;
-      setup.lane_step3[2] = add3(plan.c3, plan.c3, plan.p3);
+      setup.lane_step3[2] = add_digits3(plan.c3, plan.c3, plan.p3);
       setup.lane_step3[3] = times3(plan.c3, plan.p3);
-      setup.beat_step3 = add3(times3(plan.c3, plan.p3), plan.c3, plan.p3);
+      setup.beat_step3 = add_digits3(times3(plan.c3, plan.p3), plan.c3, plan.p3);
 
       setup.lane_step5[1] = plan.c5;
-      setup.lane_step5[2] = add5(plan.c5, plan.c5, plan.p5);
+      setup.lane_step5[2] = add_digits5(plan.c5, plan.c5, plan.p5);
 
       // weight of digit i of n3 is place3[p3 - 1 - i]
       for (int i = 0; i < MaxDigits3; i++) begin
@@ -173,8 +140,9 @@ module ppl_load_map
     always_comb begin
       finish = setup_q[c];
       finish.lane_step5[3] =
-          add5(setup_q[c].lane_step5[2], setup_q[c].lane_step5[1], setup_q[c].p5);
-      finish.beat_step5 = add5(setup_q[c].lane_step5[2], setup_q[c].lane_step5[2], setup_q[c].p5);
+          add_digits5(setup_q[c].lane_step5[2], setup_q[c].lane_step5[1], setup_q[c].p5);
+      finish.beat_step5 =
+          add_digits5(setup_q[c].lane_step5[2], setup_q[c].lane_step5[2], setup_q[c].p5);
       for (int i = 0; i < MaxDigits5; i++) begin
         finish.place5[i][2] = setup_q[c].place5[i][0] + setup_q[c].place5[i][1];
       end
@@ -207,8 +175,8 @@ module ppl_load_map
         base5_q[c] <= '0;
       end else if (advance) begin
         base2_q[c] <= (base2_q[c] + constants_q[c].beat_step2) & constants_q[c].mask2;
-        base3_q[c] <= add3(base3_q[c], constants_q[c].beat_step3, constants_q[c].p3);
-        base5_q[c] <= add5(base5_q[c], constants_q[c].beat_step5, constants_q[c].p5);
+        base3_q[c] <= add_digits3(base3_q[c], constants_q[c].beat_step3, constants_q[c].p3);
+        base5_q[c] <= add_digits5(base5_q[c], constants_q[c].beat_step5, constants_q[c].p5);
       end
     end
   end
@@ -267,8 +235,8 @@ module ppl_load_map
       s2_payload_q <= s1_payload_q;
       for (int j = 0; j < BeatSamples; j++) begin
         s2_n2_q[j] <= (s1_base2_q + s1_constants.lane_step2[j]) & s1_constants.mask2;
-        s2_n3_q[j] <= add3(s1_base3_q, s1_constants.lane_step3[j], s1_constants.p3);
-        s2_n5_q[j] <= add5(s1_base5_q, s1_constants.lane_step5[j], s1_constants.p5);
+        s2_n3_q[j] <= add_digits3(s1_base3_q, s1_constants.lane_step3[j], s1_constants.p3);
+        s2_n5_q[j] <= add_digits5(s1_base5_q, s1_constants.lane_step5[j], s1_constants.p5);
       end
     end
   end

@@ -478,6 +478,44 @@ package ppl_pkg;
   localparam int unsigned ButterflySatWidth = 6;
   localparam int unsigned RangeLatency = 5;
 
+  // base-3 and base-5 digit vectors, least significant digit first
+  typedef logic [MaxDigits3-1:0][Digit3Width-1:0] ppl_digits3_t;
+  typedef logic [MaxDigits5-1:0][Digit5Width-1:0] ppl_digits5_t;
+
+  // sum of two vectors of count digits, the carry out of the top digit is dropped, which is
+  // the reduction modulo 3^count or 5^count
+  function automatic ppl_digits3_t add_digits3(ppl_digits3_t a, ppl_digits3_t b, logic [2:0] count);
+    ppl_digits3_t sum;
+    logic carry;
+    logic [2:0] total;
+    carry = 1'b0;
+    for (int i = 0; i < MaxDigits3; i++) begin
+      total  = 3'(a[i]) + 3'(b[i]) + 3'(carry);
+      carry  = total >= 3'd3;
+      sum[i] = carry ? Digit3Width'(total - 3'd3) : Digit3Width'(total);
+      if (3'(i) >= count) begin
+        sum[i] = '0;
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic ppl_digits5_t add_digits5(ppl_digits5_t a, ppl_digits5_t b, logic [1:0] count);
+    ppl_digits5_t sum;
+    logic carry;
+    logic [3:0] total;
+    carry = 1'b0;
+    for (int i = 0; i < MaxDigits5; i++) begin
+      total  = 4'(a[i]) + 4'(b[i]) + 4'(carry);
+      carry  = total >= 4'd5;
+      sum[i] = carry ? Digit5Width'(total - 4'd5) : Digit5Width'(total);
+      if (2'(i) >= count) begin
+        sum[i] = '0;
+      end
+    end
+    return sum;
+  endfunction
+
   // one's-complement magnitude of a stored word component, whose leading one gives its bits
   function automatic logic [PeakWidth-1:0] word_magnitude(input logic signed [WordWidth-1:0] value);
     return value[PeakWidth-1:0] ^ {PeakWidth{value[WordWidth-1]}};
