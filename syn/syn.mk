@@ -13,3 +13,24 @@ synth:
 	SDC=$(abspath syn/ppl_fft_top.sdc) \
 	openroad -no_init -exit syn/report.tcl | tee $(SYN_WORK)/timing.txt
 	@grep -q '^synth: worst slack' $(SYN_WORK)/timing.txt
+
+# layout unit by unit, each in its own work folder
+PNR_UNITS ?= ppl_job_queue ppl_dma ppl_regs ppl_plan ppl_completion ppl_buffer_pool \
+	ppl_load_window ppl_load_map ppl_twiddle ppl_butterfly_cmul ppl_butterfly_kernel \
+	ppl_addr_gen ppl_drain_window ppl_drain_index
+PNR_WORK = $(abspath $(BUILD)/pnr/$(1))
+PNR_FLOW = $(MAKE) --no-print-directory -C $(call PNR_WORK,$(1)) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/pnr/config.mk) PROJECT_ROOT=$(CURDIR) NUM_CORES=$(JOBS) \
+	PNR_UNIT=$(1) $(PNR_ARGS_$(1))
+
+# the buffer pool is mostly macros, so its core is sized for their channels
+PNR_ARGS_ppl_buffer_pool = CORE_UTILIZATION=35 PLACE_DENSITY=0.50
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
+	@mkdir -p $(call PNR_WORK,$*)
+	/usr/bin/time -v -o $(call PNR_WORK,$*)/time.txt $(call PNR_FLOW,$*) finish
