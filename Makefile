@@ -16,6 +16,8 @@ include $(sort $(wildcard dv/*/unit.mk dv/unit/*/unit.mk))
 -include dv/top.mk
 -include dv/accuracy/accuracy.mk
 -include syn/syn.mk
+-include syn/gls.mk
+-include dv/formal/control.mk
 
 .PHONY: all lint lint-verilator lint-slang test elab clean
 
