@@ -21,19 +21,23 @@ seeded() {
     < /dev/zero 2> /dev/null) "$@"
 }
 
-# class, unit and test by file
+# class, unit and the fastest test that builds the file
 classify() {
   case $(basename "$1" .sv) in
     ppl_regs | ppl_job_queue* | ppl_completion* | ppl_fifo) echo "control front test-front" ;;
     ppl_dma*) echo "control dma test-dma" ;;
     ppl_plan | ppl_plan_pkg | ppl_addr_gen) echo "control addr test-addr" ;;
-    ppl_bank_map | ppl_digit_reverse) echo "datapath addr test-addr" ;;
-    ppl_buffer_pool_bank | ppl_sram_sp | ppl_drain_convert | ppl_drain_peak) echo "datapath buffers test-buffers" ;;
-    ppl_buffer_pool | ppl_load* | ppl_drain | ppl_drain_index | ppl_drain_window) echo "control buffers test-buffers" ;;
-    # the output shift is built only by the drain test and the range only by the compute test
-    ppl_bfp_out_shift) echo "datapath buffers test-buffers" ;;
-    ppl_bfp_range) echo "datapath compute test-compute" ;;
-    ppl_twiddle* | ppl_butterfly* | ppl_bfp*) echo "datapath datapath test-datapath" ;;
+    ppl_bank_map) echo "datapath addr test-addr" ;;
+    ppl_digit_reverse) echo "datapath buffers test-buffers-load" ;;
+    ppl_sram_sp) echo "datapath buffers test-buffers-sram" ;;
+    ppl_buffer_pool_bank) echo "datapath buffers test-buffers-pool" ;;
+    ppl_drain_convert) echo "datapath buffers test-buffers-drain" ;;
+    ppl_drain_peak | ppl_bfp_out_shift) echo "datapath buffers test-parts" ;;
+    ppl_buffer_pool) echo "control buffers test-buffers-pool" ;;
+    ppl_load*) echo "control buffers test-buffers-load" ;;
+    ppl_drain | ppl_drain_index | ppl_drain_window) echo "control buffers test-buffers-drain" ;;
+    ppl_bfp_range) echo "datapath compute test-parts" ;;
+    ppl_twiddle* | ppl_butterfly* | ppl_bfp) echo "datapath datapath test-datapath" ;;
     ppl_compute*) echo "control compute test-compute" ;;
   esac
 }
