@@ -29,8 +29,14 @@ PNR_ARGS_ppl_buffer_pool = CORE_UTILIZATION=35 PLACE_DENSITY=0.50
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
+	syn/pnr/table.sh $(abspath $(BUILD)/pnr) $(PNR_UNITS)
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
 	@mkdir -p $(call PNR_WORK,$*)
 	/usr/bin/time -v -o $(call PNR_WORK,$*)/time.txt $(call PNR_FLOW,$*) finish
+
+# the layout table over every unit with a finished run; a missing or unparsed report fails
+.PHONY: pnr-table
+pnr-table:
+	syn/pnr/table.sh $(abspath $(BUILD)/pnr) $(PNR_UNITS)

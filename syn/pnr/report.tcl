@@ -34,10 +34,29 @@ foreach net [$block getNets] {
   }
 }
 
+# worst slack over every path group (including recovery and removal) per corner
+proc corner_slack {corner delay} {
+  set file [file join $::env(RESULTS_DIR) slack_${corner}_${delay}.txt]
+  report_checks -path_delay $delay -scenes $corner -format slack_only > $file
+  set channel [open $file]
+  set worst ""
+  foreach line [split [read $channel] "\n"] {
+    if {[regexp {^\S+\s+(-?[0-9.]+)$} $line -> value] &&
+        ($worst eq "" || $value < $worst)} {
+      set worst $value
+    }
+  }
+  close $channel
+  if {$worst eq ""} {
+    error "no $delay slack at corner $corner"
+  }
+  return [format %.1f $worst]
+}
+
 set slack {}
 foreach corner $::env(CORNERS) {
-  lappend slack [format %.1f [sta::worst_slack_corner $corner max]]
-  lappend slack [format %.1f [sta::worst_slack_corner $corner min]]
+  lappend slack [corner_slack $corner max]
+  lappend slack [corner_slack $corner min]
 }
 
 puts [format "pnr-row: %s %d %.1f %.1f %s %d" $::env(DESIGN_NAME) $cells $area \
