@@ -25,6 +25,7 @@ export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
                          $(PLATFORM_DIR)/lib/NLDM/fakeram_512x8.lib
 export GDS_ALLOW_EMPTY = fake.*
+export PDN_TCL = $(PROJECT_ROOT)/syn/pnr/pdn.tcl
 
 # macros keep a channel wide enough for tap rows between them
 export MACRO_PLACE_HALO = 4 4
