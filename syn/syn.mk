@@ -26,6 +26,10 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(call PNR_WORK,$(1)) -f $(FLOW_HOME)
 # the buffer pool is mostly macros, so its core is sized for their channels
 PNR_ARGS_ppl_buffer_pool = CORE_UTILIZATION=35 PLACE_DENSITY=0.50
 
+# small units with wide struct ports need a die whose edge holds their pins
+PNR_PIN_BOUND = ppl_plan ppl_regs ppl_completion ppl_butterfly_cmul
+$(foreach unit,$(PNR_PIN_BOUND),$(eval PNR_ARGS_$(unit) = CORE_UTILIZATION=20))
+
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
