@@ -77,17 +77,40 @@ module ppl_drain_index
   logic        [   BeatWidth-1:0] last_beat_q;
   logic        [ContextWidth-1:0] context_q;
   index_plan_t                    plan_q;
+  index_plan_t                    plan_in;
+  // the digit counts of the launched job are not read, the counters take them at start
+  /* verilator lint_off UNUSEDSIGNAL */
+  index_plan_t                    plan_now;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic        [ CreditWidth-1:0] credit_q;
   logic                           launch;
+  logic                           launch_next;
+  logic                           launch_first;
   logic                           launch_last;
   logic                           start;
   logic                           pop;
 
-  assign launch = active_q && (credit_q != '0);
-  assign launch_last = launch && (beat_q == last_beat_q);
+  assign launch_next = active_q && (credit_q != '0);
+  assign launch_last = launch_next && (beat_q == last_beat_q);
   assign job_ready_o = !active_q || launch_last;
   assign start = job_valid_i && job_ready_o;
   assign pop = valid_o && ready_i;
+
+  // An idle generator launches the first beat in the start cycle, straight from the plan. That
+  // beat is never the last, because the smallest size has three beats.
+  assign launch_first = start && !active_q && (credit_q != '0);
+  assign launch = launch_next || launch_first;
+
+  always_comb begin
+    plan_in.n2_log2    = plan_i.n2_log2;
+    plan_in.first_log2 = plan_i.first_log2;
+    plan_in.p3         = plan_i.p3;
+    plan_in.p5         = plan_i.p5;
+    plan_in.place3     = plan_i.place3;
+    plan_in.place5     = plan_i.place5;
+  end
+
+  assign plan_now = active_q ? plan_q : plan_in;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -95,7 +118,7 @@ module ppl_drain_index
       beat_q   <= '0;
     end else if (start) begin
       active_q <= 1'b1;
-      beat_q   <= '0;
+      beat_q   <= BeatWidth'(launch_first);
     end else if (launch) begin
       beat_q <= beat_q + 1'b1;
       if (launch_last) begin
@@ -106,14 +129,9 @@ module ppl_drain_index
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      last_beat_q       <= BeatWidth'((plan_i.size >> $clog2(BeatSamples)) - 1'b1);
-      context_q         <= context_i;
-      plan_q.n2_log2    <= plan_i.n2_log2;
-      plan_q.first_log2 <= plan_i.first_log2;
-      plan_q.p3         <= plan_i.p3;
-      plan_q.p5         <= plan_i.p5;
-      plan_q.place3     <= plan_i.place3;
-      plan_q.place5     <= plan_i.place5;
+      last_beat_q <= BeatWidth'((plan_i.size >> $clog2(BeatSamples)) - 1'b1);
+      context_q   <= context_i;
+      plan_q      <= plan_in;
     end
   end
 
@@ -129,20 +147,27 @@ module ppl_drain_index
 
   // digit counters, lane j holds k = 4m + j
   logic     [ IndexWidth-1:0]                 low_mask;
+  logic     [ IndexWidth-1:0]                 start_mask;
   logic     [ IndexWidth-1:0]                 base_q;
+  logic     [ IndexWidth-1:0]                 base_now;
+  digits3_t [BeatSamples-1:0]                 first3;
+  digits5_t [BeatSamples-1:0]                 first5;
+  digits5_t [BeatSamples-1:0]                 split5;
   digits3_t [BeatSamples-1:0]                 digit3_q;
   digits5_t [BeatSamples-1:0]                 digit5_q;
   logic     [ MaxDigits5-1:0][IndexWidth-1:0] triple5_q;
+  logic     [ MaxDigits5-1:0][IndexWidth-1:0] place5_now;
 
   always_comb begin
     for (int unsigned position = 0; position < IndexWidth; position++) begin
-      low_mask[position] = position < 32'(plan_q.n2_log2);
+      low_mask[position]   = position < 32'(plan_q.n2_log2);
+      start_mask[position] = position < 32'(plan_i.n2_log2);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      base_q <= '0;
+      base_q <= launch_first ? (IndexWidth'(BeatSamples) & start_mask) : '0;
       for (int unsigned digit = 0; digit < MaxDigits5; digit++) begin
         triple5_q[digit] <= (plan_i.place5[digit] << 1) + plan_i.place5[digit];
       end
@@ -151,27 +176,45 @@ module ppl_drain_index
     end
   end
 
-  for (genvar lane = 0; lane < BeatSamples; lane++) begin : g_counter
-    digits3_t first3;
-    digits5_t first5;
+  // counts and places of the launched beat
+  assign base_now = active_q ? base_q : '0;
 
+  always_comb begin
+    place5_now = plan_now.place5;
+    if (!active_q) begin
+      place5_now[1] = plan_i.place5[0];
+    end
+  end
+
+  for (genvar lane = 0; lane < BeatSamples; lane++) begin : g_counter
     always_comb begin
-      first3 = '0;
-      first5 = '0;
+      first3[lane] = '0;
+      first5[lane] = '0;
       for (int unsigned digit = 0; digit < 2; digit++) begin
         if (digit < 32'(plan_i.p3)) begin
-          first3[digit] = Digit3Width'((digit == 0) ? lane % 3 : lane / 3);
+          first3[lane][digit] = Digit3Width'((digit == 0) ? lane % 3 : lane / 3);
         end
       end
       if (plan_i.p5 != '0) begin
-        first5[0] = Digit5Width'(lane);
+        first5[lane][0] = Digit5Width'(lane);
+      end
+
+      // The triple of a place is not registered yet for a beat launched at start, so lane 3
+      // splits its digit 3 into 2 on the first place and 1 on a copy of it in the second slot.
+      split5[lane] = first5[lane];
+      if (first5[lane][0] == Digit5Width'(3)) begin
+        split5[lane][0] = Digit5Width'(2);
+        split5[lane][1] = Digit5Width'(1);
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (start) begin
-        digit3_q[lane] <= first3;
-        digit5_q[lane] <= first5;
+      if (launch_first) begin
+        digit3_q[lane] <= add_digits3(first3[lane], FourDigits3, plan_i.p3);
+        digit5_q[lane] <= add_digits5(first5[lane], FourDigits5, plan_i.p5);
+      end else if (start) begin
+        digit3_q[lane] <= first3[lane];
+        digit5_q[lane] <= first5[lane];
       end else if (launch) begin
         digit3_q[lane] <= add_digits3(digit3_q[lane], FourDigits3, plan_q.p3);
         digit5_q[lane] <= add_digits5(digit5_q[lane], FourDigits5, plan_q.p5);
@@ -193,10 +236,10 @@ module ppl_drain_index
   end
 
   always_comb begin
-    launch_tag.n2_log2 = plan_q.n2_log2;
-    launch_tag.first_log2 = plan_q.first_log2;
-    launch_tag.context_id = context_q;
-    launch_tag.last = (beat_q == last_beat_q);
+    launch_tag.n2_log2 = plan_now.n2_log2;
+    launch_tag.first_log2 = plan_now.first_log2;
+    launch_tag.context_id = active_q ? context_q : context_i;
+    launch_tag.last = active_q && (beat_q == last_beat_q);
   end
 
   always_ff @(posedge clk_i) begin
@@ -209,29 +252,34 @@ module ppl_drain_index
 
   for (genvar lane = 0; lane < BeatSamples; lane++) begin : g_lane
     logic [IndexWidth-1:0] index_term[Terms];
-    logic [ BankWidth-1:0] digit_term[Terms];
+    logic [BankWidth-1:0] digit_term[Terms];
+    digits3_t digits3;
+    digits5_t digits5;
+
+    assign digits3 = active_q ? digit3_q[lane] : first3[lane];
+    assign digits5 = active_q ? digit5_q[lane] : split5[lane];
 
     // place terms, a digit selects zero or a multiple of its place
     always_comb begin
-      index_term[0] = base_q | IndexWidth'(lane);
+      index_term[0] = base_now | IndexWidth'(lane);
       digit_term[0] = '0;
       for (int unsigned digit = 0; digit < MaxDigits3; digit++) begin
-        unique case (digit3_q[lane][digit])
-          2'd1: index_term[1+digit] = plan_q.place3[digit];
-          2'd2: index_term[1+digit] = plan_q.place3[digit] << 1;
+        unique case (digits3[digit])
+          2'd1: index_term[1+digit] = plan_now.place3[digit];
+          2'd2: index_term[1+digit] = plan_now.place3[digit] << 1;
           default: index_term[1+digit] = '0;
         endcase
-        digit_term[1+digit] = BankWidth'(digit3_q[lane][digit]);
+        digit_term[1+digit] = BankWidth'(digits3[digit]);
       end
       for (int unsigned digit = 0; digit < MaxDigits5; digit++) begin
-        unique case (digit5_q[lane][digit])
-          3'd1: index_term[1+MaxDigits3+digit] = plan_q.place5[digit];
-          3'd2: index_term[1+MaxDigits3+digit] = plan_q.place5[digit] << 1;
+        unique case (digits5[digit])
+          3'd1: index_term[1+MaxDigits3+digit] = place5_now[digit];
+          3'd2: index_term[1+MaxDigits3+digit] = place5_now[digit] << 1;
           3'd3: index_term[1+MaxDigits3+digit] = triple5_q[digit];
-          3'd4: index_term[1+MaxDigits3+digit] = plan_q.place5[digit] << 2;
+          3'd4: index_term[1+MaxDigits3+digit] = place5_now[digit] << 2;
           default: index_term[1+MaxDigits3+digit] = '0;
         endcase
-        digit_term[1+MaxDigits3+digit] = BankWidth'(digit5_q[lane][digit]);
+        digit_term[1+MaxDigits3+digit] = BankWidth'(digits5[digit]);
       end
     end
 
@@ -274,14 +322,23 @@ module ppl_drain_index
     assign odd_sum[lane] = g_level[Levels-1].digit_q[0];
   end
 
-  // bank and offset into the queue
+  // bank and offset, passed straight on while the queue is empty
   beat_t queue_in;
   beat_t queue_out;
+  beat_t beat_out;
+  logic queue_valid;
+  logic queue_push;
+  logic queue_pop;
   // the fill level and ready are read by the assertions only
   /* verilator lint_off UNUSEDSIGNAL */
   logic queue_ready;
   logic [CreditWidth-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign valid_o = queue_valid || stage_valid_q[Levels-1];
+  assign beat_out = queue_valid ? queue_out : queue_in;
+  assign queue_push = stage_valid_q[Levels-1] && (queue_valid || !ready_i);
+  assign queue_pop = queue_valid && ready_i;
 
   // the bank map reads only the 2-group fields of the plan
   ppl_plan_t map_plan;
@@ -311,19 +368,19 @@ module ppl_drain_index
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .flush_i(1'b0),
-      .valid_i(stage_valid_q[Levels-1]),
+      .valid_i(queue_push),
       .ready_o(queue_ready),
       .data_i (queue_in),
-      .valid_o(valid_o),
-      .ready_i(ready_i),
+      .valid_o(queue_valid),
+      .ready_i(queue_pop),
       .data_o (queue_out),
       .count_o(queue_count)
   );
 
-  assign bank_o    = queue_out.bank;
-  assign offset_o  = queue_out.offset;
-  assign context_o = queue_out.tag.context_id;
-  assign last_o    = queue_out.tag.last;
+  assign bank_o    = beat_out.bank;
+  assign offset_o  = beat_out.offset;
+  assign context_o = beat_out.tag.context_id;
+  assign last_o    = beat_out.tag.last;
 
 `ifndef SYNTHESIS
   if (terms_at(Levels) != 1) begin : g_bad_tree
@@ -331,7 +388,7 @@ module ppl_drain_index
   end
 
   a_queue_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_valid_q[Levels-1] |-> queue_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_push |-> queue_ready);
   a_credit_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditWidth'(QueueDepth));
   a_credits_cover_queue :
@@ -339,6 +396,9 @@ module ppl_drain_index
       32'(credit_q) + 32'(queue_count) + 32'($countones(
       stage_valid_q
   )) == QueueDepth);
+  a_first_not_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      launch_first |-> 32'(plan_i.size) > BeatSamples);
   a_start_after_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !active_q || launch_last);
   a_job_held :

@@ -159,7 +159,6 @@ module tb_drain;
   int jobs_done = 0;
   int sat_jobs = 0;
   int most_in_flight = 0;
-  int known_issues = 0;
   size_t sizes[$];
 
   function automatic void fail(string message);
@@ -769,9 +768,7 @@ module tb_drain;
   endtask
 
   // a stream of jobs offered back to back with W always ready
-  // A stream marked known reports a missed limit as a known issue instead of a failure, so
-  // that the case keeps running while the README lists the miss.
-  task automatic stream(string name, int n, int jobs, int limit, bit known);
+  task automatic stream(string name, int n, int jobs, int limit);
     int start = errors;
     all_ready(1'b1);
     gap_check = 1'b1;
@@ -790,13 +787,7 @@ module tb_drain;
     if (gap_jobs != jobs - 1) begin
       fail($sformatf("%0d gaps measured in a stream of %0d jobs", gap_jobs, jobs));
     end
-    if (known && errors != start) begin
-      known_issues++;
-      $display("KNOWN ISSUE %s: at most %0d idle cycles between jobs, limit %0d", name, gap_worst,
-               limit);
-    end else begin
-      scenario(name, start);
-    end
+    scenario(name, start);
     all_ready(1'b0);
   endtask
 
@@ -876,8 +867,8 @@ module tb_drain;
     scenario("rate of every size", start);
 
     // back-to-back jobs
-    stream("back-to-back 12-point jobs", 12, 40, SmallGapLimit, 1'b1);
-    stream("back-to-back 4096-point jobs", 4096, 4, LargeGapLimit, 1'b0);
+    stream("back-to-back 12-point jobs", 12, 40, SmallGapLimit);
+    stream("back-to-back 4096-point jobs", 4096, 4, LargeGapLimit);
 
     // random jobs under random backpressure
     start = errors;
@@ -920,7 +911,6 @@ module tb_drain;
 
     $display("%0d samples checked, %0d jobs, %0d with saturation, at most %0d jobs inside",
              samples_checked, jobs_done, sat_jobs, most_in_flight);
-    $display("%0d known issues", known_issues);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
