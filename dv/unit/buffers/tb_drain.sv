@@ -158,6 +158,7 @@ module tb_drain;
   int samples_checked = 0;
   int jobs_done = 0;
   int sat_jobs = 0;
+  int sat_holds = 0;
   int most_in_flight = 0;
   size_t sizes[$];
 
@@ -298,6 +299,7 @@ module tb_drain;
     job.expected_sat = job.sat_count + events;
     if (job.expected_sat > 65535) begin
       job.expected_sat = 65535;
+      sat_holds++;
     end
     job.expected_exponent = job.exponent + s;
     if (events != 0) begin
@@ -909,8 +911,13 @@ module tb_drain;
     wait_drained();
     scenario("reset in mid-drain", start);
 
-    $display("%0d samples checked, %0d jobs, %0d with saturation, at most %0d jobs inside",
-             samples_checked, jobs_done, sat_jobs, most_in_flight);
+    $display("%0d samples checked, %0d jobs, %0d with saturation, %0d held at 65535, at most %0d jobs inside",
+             samples_checked, jobs_done, sat_jobs, sat_holds, most_in_flight);
+
+    // no job can reach the hold through the engine, so it is reached here from the intake count
+    if (sat_holds == 0) begin
+      fail("no job reached the saturation count hold at 65535");
+    end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
