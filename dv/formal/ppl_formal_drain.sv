@@ -7,8 +7,14 @@ module ppl_formal_drain
     parameter int unsigned P5 = 0,
     // cycles allowed from start to the first beat and after the last one
     parameter int unsigned LatencyLimit = 10,
-    // the proofs take a beat on every cycle to stay short, the simulation stalls at random
-    parameter bit Stalls = 1
+    // most proofs take a beat on every cycle to stay short, the simulation stalls at random
+    parameter bit Stalls = 1,
+    // stall cycles a proof allows in one run, and whether they must be consecutive, read by the
+    // proofs only
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned StallLimit = 0,
+    parameter bit OneStallRun = 0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -96,7 +102,7 @@ module ppl_formal_drain
   logic [  HitWidth-1:0] hit_count_q;
   logic                  done_q;
   logic [CountWidth-1:0] cycle_q;
-  logic                  ready_dropped_q;
+  logic [CountWidth-1:0] stalls_q;
   logic                  places_match;
   logic                  tags_match;
 
@@ -126,11 +132,11 @@ module ppl_formal_drain
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_q          <= '0;
-      hit_count_q     <= '0;
-      done_q          <= 1'b0;
-      cycle_q         <= '0;
-      ready_dropped_q <= 1'b0;
+      beat_q      <= '0;
+      hit_count_q <= '0;
+      done_q      <= 1'b0;
+      cycle_q     <= '0;
+      stalls_q    <= '0;
     end else begin
       hit_count_q <= hit_count_q + hits;
       if (taken) begin
@@ -142,8 +148,8 @@ module ppl_formal_drain
       if (cycle_q != '1) begin
         cycle_q <= cycle_q + CountWidth'(1);
       end
-      if (!ready) begin
-        ready_dropped_q <= 1'b1;
+      if (valid && !ready && stalls_q != '1) begin
+        stalls_q <= stalls_q + CountWidth'(1);
       end
     end
   end
@@ -154,9 +160,28 @@ module ppl_formal_drain
   logic finished_in_time;
 
   assign at_most_once = 32'(hit_count_q) + 32'(hits) <= 1;
-  assign finished_in_time = ready_dropped_q || done_q;
+  // one cycle later for every beat held back
+  assign finished_in_time = done_q || 32'(cycle_q) < CycleLimit + 32'(stalls_q);
 
 `ifdef FORMAL
+  // The proofs compare only the beat that holds the watched index, because its reference is
+  // fixed in time and stays cheap when stalls make the beat count symbolic.
+  logic watched_places_match;
+
+  always_comb begin
+    int unsigned watched_beat;
+    watched_beat = 32'(watch_q) / BeatSamples;
+    watched_places_match = !valid || 32'(beat_q) < Beats;
+    for (int lane = 0; lane < BeatSamples; lane++) begin
+      int unsigned position;
+      position = BeatSamples * watched_beat + lane;
+      if (valid && 32'(beat_q) == watched_beat &&
+          (bank[lane] != output_bank[position] || offset[lane] != output_offset[position])) begin
+        watched_places_match = 1'b0;
+      end
+    end
+  end
+
   logic initialized = 1'b0;
 
   always_ff @(posedge clk_i) begin
@@ -170,18 +195,32 @@ module ppl_formal_drain
     end
   end
 
+  logic stall_run_over_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_run_over_q <= 1'b0;
+    end else if (stalls_q != '0 && valid && ready) begin
+      stall_run_over_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (32'(stalls_q) >= StallLimit || (OneStallRun && stall_run_over_q)) begin
+      assume (ready || !valid);
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
-      assert (places_match);
+      assert (watched_places_match);
       assert (tags_match);
       assert (at_most_once);
       if (done_q) begin
         assert (hit_count_q == HitWidth'(1));
         assert (!valid);
       end
-      if (32'(cycle_q) == CycleLimit) begin
-        assert (finished_in_time);
-      end
+      assert (finished_in_time);
     end
   end
 `else
@@ -209,8 +248,7 @@ module ppl_formal_drain
   else failures++;
 
   a_finished_in_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(cycle_q) == CycleLimit |-> finished_in_time)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) finished_in_time)
   else failures++;
 `endif
 

@@ -8,9 +8,13 @@ module ppl_formal_load
     // cycles from reset to the first beat, the map constants settle in two
     parameter int unsigned SetupCycles = 3,
     parameter int unsigned LatencyLimit = 10,
-    // the proofs feed context 0 on every cycle to stay short, the simulation varies both
+    // most proofs feed context 0 on every cycle to stay short, the simulation varies both
     parameter bit Interleave = 1,
-    parameter bit Stalls = 1
+    parameter bit Stalls = 1,
+    // stall cycles a proof allows in one run, read by the proofs only
+    /* verilator lint_off UNUSEDPARAM */
+    parameter int unsigned StallLimit = 0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
@@ -166,21 +170,24 @@ module ppl_formal_load
 
   assign done_o = done_q;
 
-  // a run that feeds context 0 on every cycle must finish in time
+  // context 0 finishes in time, one cycle later for every cycle it was not fed
   logic [CountWidth-1:0] cycle_q;
-  logic                  starved_q;
+  logic [CountWidth-1:0] stalls_q;
+  logic                  stall;
+
+  assign stall = 32'(setup_q) == SetupCycles && sending[0] &&
+      !((beat_valid_i || !Stalls) && !beat_ctx);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cycle_q   <= '0;
-      starved_q <= 1'b0;
+      cycle_q  <= '0;
+      stalls_q <= '0;
     end else begin
       if (cycle_q != '1) begin
         cycle_q <= cycle_q + CountWidth'(1);
       end
-      if (32'(setup_q) == SetupCycles && sending[0] &&
-          !((beat_valid_i || !Stalls) && !beat_ctx)) begin
-        starved_q <= 1'b1;
+      if (stall && stalls_q != '1) begin
+        stalls_q <= stalls_q + CountWidth'(1);
       end
     end
   end
@@ -189,9 +196,28 @@ module ppl_formal_load
   logic finished_in_time;
 
   assign at_most_once = !map_valid || 32'(hit_count_q[map_tag.ctx]) + 32'(hits) <= 1;
-  assign finished_in_time = starved_q || done_q[0];
+  assign finished_in_time = done_q[0] || 32'(cycle_q) < CycleLimit + 32'(stalls_q);
 
 `ifdef FORMAL
+  // The proofs compare only the beat that holds the watched index, because its reference is
+  // fixed in time and stays cheap when stalls make the beat count symbolic.
+  logic watched_places_match;
+
+  always_comb begin
+    int unsigned watched_beat;
+    watched_beat = 32'(watch_q) / BeatSamples;
+    watched_places_match = !map_valid || 32'(map_tag.beat) < Beats;
+    for (int lane = 0; lane < BeatSamples; lane++) begin
+      int unsigned position;
+      position = BeatSamples * watched_beat + lane;
+      if (map_valid && 32'(map_tag.beat) == watched_beat &&
+          (map_bank[lane] != sample_bank[position] ||
+           map_offset[lane] != sample_offset[position])) begin
+        watched_places_match = 1'b0;
+      end
+    end
+  end
+
   logic initialized = 1'b0;
 
   always_ff @(posedge clk_i) begin
@@ -206,8 +232,14 @@ module ppl_formal_load
   end
 
   always_comb begin
+    if (32'(stalls_q) >= StallLimit) begin
+      assume (!stall);
+    end
+  end
+
+  always_comb begin
     if (rst_ni) begin
-      assert (places_match);
+      assert (watched_places_match);
       assert (ctx_matches);
       assert (at_most_once);
       for (int c = 0; c < Contexts; c++) begin
@@ -215,9 +247,7 @@ module ppl_formal_load
           assert (hit_count_q[c] == HitWidth'(1));
         end
       end
-      if (32'(cycle_q) == CycleLimit) begin
-        assert (finished_in_time);
-      end
+      assert (finished_in_time);
     end
   end
 `else
@@ -242,8 +272,7 @@ module ppl_formal_load
   else failures++;
 
   a_finished_in_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(cycle_q) == CycleLimit |-> finished_in_time)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) finished_in_time)
   else failures++;
 `endif
 
