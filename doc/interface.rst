@@ -408,7 +408,7 @@ Reads carry descriptor fetches and loads, and writes carry outputs and completio
      - one single-beat burst (``ARLEN`` or ``AWLEN`` 0) per sample
      - 1
 
-An output sets ``WSTRB`` only on the bytes of its own samples, so the words between samples are never written, and no write beat has all its strobes clear. At strides of 5 or more each sample costs a whole burst, so the eight outstanding bursts of each direction limit such a load or output to eight samples per memory round trip.
+An output sets ``WSTRB`` only on the bytes of its own samples, so the words between samples are never written, and no write beat has all its strobes clear. At strides of 5 or more each sample costs a single-beat burst, so a load or an output moves at most one sample a cycle, and the eight outstanding bursts of each direction bound it further. Take a memory that presents the R beat of a burst L cycles after its AR handshake and the B of a burst L cycles after its W handshake, and that holds ``ARREADY``, ``AWREADY`` and ``WREADY`` high. While no other burst of the same direction is outstanding, the AR of load burst k + 8 is then presented at most max(8, L + 1) cycles after the AR of burst k, and the W beat of output burst k + 8 at most max(8, L + 2) cycles after the W beat of burst k. A load therefore moves at least 8 samples per (L + 1) cycles and an output at least 8 samples per (L + 2) cycles, or one sample a cycle where L is below 7. The extra cycle of a load is the AR output register, which presents a burst in the cycle after the R beat that freed its slot. An output adds the W output register, which presents each W beat one cycle after its AW at the earliest. The output rate is counted on W beats because up to eight AWs of an output can be presented before its first sample is ready.
 
 A job with ``FENCE`` set presents no read of its input on AR until the write response of every earlier job's completion record has been accepted. A fenced job that fails a descriptor check, or that follows only completed jobs, is not delayed.
 

@@ -174,8 +174,10 @@ module ppl_dma_read
   end
 
   // burst issue
+  // The last R beat of a burst frees its record slot in its own cycle, so the AR register can
+  // present the next burst one cycle after that beat even with every slot taken.
   assign issue_request = busy_q & ~hold;
-  assign issue_enable  = (count_q != FullCount) && (!ar_valid_q || ar_ready_i);
+  assign issue_enable  = ((count_q != FullCount) || pop) && (!ar_valid_q || ar_ready_i);
   assign issue         = issue_enable && (issue_request != '0);
 
   ppl_dma_arbiter #(
@@ -462,7 +464,7 @@ module ppl_dma_read
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= FullCount);
 
   a_record_no_overflow :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> count_q != FullCount);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> count_q != FullCount || pop);
 
   a_record_no_underflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pop |-> count_q != '0);

@@ -42,6 +42,8 @@ module ppl_dma_write
   localparam int unsigned LaneWidth = DataWidth / BeatSamples;
   localparam int unsigned LaneBytes = StrobeWidth / BeatSamples;
   localparam int unsigned LaneIndexWidth = $clog2(BeatSamples);
+  localparam int unsigned RecordsWidth = $clog2(MaxWrites + 2);
+  localparam logic [RecordsWidth-1:0] FullRecords = RecordsWidth'(MaxWrites);
   localparam logic [3:0] CacheBufferable = 4'b0011;
 
   typedef logic [ClientWidth-1:0] client_t;
@@ -109,8 +111,13 @@ module ppl_dma_write
   // response channel
   record_t                           record_in;
   record_t                           record_head;
+  // the queue's own ready is read by the assertions only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                              record_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                              record_valid;
+  logic          [ RecordsWidth-1:0] record_count;
+  logic                              record_room;
   logic                              b_beat;
   logic                              b_error;
   logic                              error_q;
@@ -184,7 +191,11 @@ module ppl_dma_write
   );
 
   // burst issue
-  assign issue = split_busy_q && (!aw_valid_q || aw_ready_i) && burst_ready && record_ready;
+  // A B frees its record in its own cycle, so the AW register can present the next burst one
+  // cycle after the B even with every record taken. The record queue has one spare entry
+  // because the FIFO refuses a push while full, even in a cycle in which it pops.
+  assign record_room = (record_count != FullRecords) || b_beat;
+  assign issue = split_busy_q && (!aw_valid_q || aw_ready_i) && burst_ready && record_room;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -245,7 +256,7 @@ module ppl_dma_write
 
   ppl_fifo #(
       .T    (record_t),
-      .Depth(MaxWrites)
+      .Depth(MaxWrites + 1)
   ) u_record_queue (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -256,10 +267,7 @@ module ppl_dma_write
       .valid_o(record_valid),
       .ready_i(b_beat),
       .data_o (record_head),
-      // fill level not needed, the ready output bounds the queue
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count_o(record_count)
   );
 
   // bus beats per client beat
@@ -442,6 +450,9 @@ module ppl_dma_write
 
   a_issue_has_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> burst_ready && record_ready);
+
+  a_records_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_count <= FullRecords);
 
   a_accept_when_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !busy_q && !split_busy_q);

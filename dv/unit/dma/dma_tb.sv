@@ -855,14 +855,23 @@ module dma_tb;
     $display("error on beat 20 of 1024 at 100-cycle latency: %0d beats delivered",
              transfer.delivered);
 
-    // The error beat opens burst 2 in the cycle after burst 1 frees its slot, so burst 9
-    // must not be issued and bursts 0 to 8 are delivered.
+    // The error beat opens burst 2 in the cycle after burst 1 frees its slot. Burst 9 takes
+    // that slot in the cycle it is freed and burst 10 must not be issued, so bursts 0 to 9
+    // are delivered.
     transfer = make(0, 1, 1024, 0);
     forced_r_error[transfer.addr+32*BeatBytes] = 1;
     rd_pending[1].push_back(transfer);
     wait_quiet("error, burst start", 10_000);
+    check(transfer.delivered == 160, $sformatf(
+          "burst-start error delivered %0d of 1024, expected 160", transfer.delivered));
+
+    // The error beat ends burst 1 and frees its slot, which burst 9 must not take.
+    transfer = make(0, 1, 1024, 0);
+    forced_r_error[transfer.addr+31*BeatBytes] = 1;
+    rd_pending[1].push_back(transfer);
+    wait_quiet("error, burst end", 10_000);
     check(transfer.delivered == 144, $sformatf(
-          "burst-start error delivered %0d of 1024, expected 144", transfer.delivered));
+          "burst-end error delivered %0d of 1024, expected 144", transfer.delivered));
 
     // error on the final beat of the dma_transfer
     transfer = make(0, 0, 32, 0);
