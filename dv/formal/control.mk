@@ -1,0 +1,56 @@
+CONTROL_MK := $(lastword $(MAKEFILE_LIST))
+CONTROL_DIR := dv/formal
+CONTROL_BUILD := build/formal-control
+CONTROL_JOBS ?= 4
+
+CONTROL_TASKS := completion_ring completion_order completion_progress queue_order \
+	queue_progress fence fence_cover
+
+CONTROL_SIM_SOURCES := rtl/ppl_pkg.sv rtl/ppl_size_rom_pkg.sv rtl/ppl_plan_pkg.sv \
+	rtl/ppl_bank_map.sv rtl/ppl_digit_reverse.sv rtl/ppl_fifo.sv rtl/ppl_load_map.sv \
+	rtl/ppl_load_window.sv rtl/ppl_load.sv rtl/ppl_completion.sv rtl/ppl_job_queue_check.sv \
+	rtl/ppl_job_queue.sv $(CONTROL_DIR)/ppl_formal_ref_pkg.sv \
+	$(CONTROL_DIR)/ppl_formal_order_records.sv $(CONTROL_DIR)/ppl_formal_order_completion.sv \
+	$(CONTROL_DIR)/ppl_formal_order_queue.sv $(CONTROL_DIR)/ppl_formal_order_fence.sv \
+	$(CONTROL_DIR)/ppl_formal_control_tb.sv
+
+.PHONY: formal formal-control formal-control-proofs formal-control-sim
+
+formal: formal-control
+
+# every proof even when one fails, then the simulation
+formal-control:
+	@status=0; \
+	$(MAKE) -f $(CONTROL_MK) --no-print-directory -k -j$(CONTROL_JOBS) formal-control-proofs || \
+		status=1; \
+	$(MAKE) -f $(CONTROL_MK) --no-print-directory formal-control-sim || status=1; \
+	exit $$status
+
+formal-control-proofs: $(addprefix formal-control-,$(CONTROL_TASKS))
+
+# sby exits nonzero on a failed, undecided or timed-out task
+formal-control-%:
+	@mkdir -p $(CONTROL_BUILD)
+	@TMPDIR=/tmp sby -f -d $(CONTROL_BUILD)/$* $(CONTROL_DIR)/ppl_order.sby $* \
+		> $(CONTROL_BUILD)/$*.log 2>&1; \
+	status=$$?; \
+	echo "control $*: $$(grep -o 'DONE (.*' $(CONTROL_BUILD)/$*.log || echo 'no verdict')," \
+		"$$(grep -o 'process time.*' $(CONTROL_BUILD)/$*.log | grep -o '([0-9]*)' | tr -d '()' || \
+		echo '?') s CPU"; \
+	if [ $$status -ne 0 ]; then \
+	  grep -E 'failed assertion|unreached|counterexample|ERROR|error:' $(CONTROL_BUILD)/$*.log \
+	    $(CONTROL_BUILD)/$*/model/design.log 2> /dev/null | head -n 6; \
+	fi; \
+	exit $$status
+
+formal-control-sim:
+	@mkdir -p $(CONTROL_BUILD)/sim
+	verilator --binary --timing --assert -Wall -Wno-fatal -fno-inline -j 2 \
+		-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+		--Mdir $(CONTROL_BUILD)/sim --top-module ppl_formal_control_tb -o ppl_formal_control_tb \
+		$(CONTROL_SIM_SOURCES) > $(CONTROL_BUILD)/sim/build.log 2>&1 || \
+		(cat $(CONTROL_BUILD)/sim/build.log; exit 1)
+	$(CONTROL_BUILD)/sim/ppl_formal_control_tb +verilator+quiet > $(CONTROL_BUILD)/sim/run.log 2>&1; \
+		status=$$?; cat $(CONTROL_BUILD)/sim/run.log; test $$status -eq 0 && \
+		grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(CONTROL_BUILD)/sim/run.log | tail -n 1 | \
+		grep -Eq '^[0-9]+ passed, 0 failed$$'
