@@ -16,13 +16,14 @@ class ppl_tb_env;
     this.vif  = vif;
     this.seed = seed;
     void'($value$plusargs("ERROR_LINES=%d", ppl_tb_log::print_limit));
+    process::self().srandom(int'(seed));
     rng = new(seed);
     sb = new(seed);
-    mem = new(vif, rng.spawn());
+    mem = new(vif, rng.next());
     lite = new(vif, rng.spawn());
     sw = new(vif, lite, mem, sb);
-    alloc = new(40'h00_4000_0000 + 40'h100_0000 * rng.range(0, 255));
-    gen = new(rng.spawn(), mem, alloc);
+    alloc = new(40'h00_4000_0000 + 40'h100_0000 * rng.range(0, 255), 40'h50_0000_0000);
+    gen = new(rng.next(), mem, alloc);
     mem.sb = sb;
     sb.mem = mem;
     // rings above 4 GiB so the HI registers matter
@@ -43,6 +44,19 @@ class ppl_tb_env;
     join_none
     reset(8);
   endtask
+
+  // a fault aimed at this job and the present rings, to be drawn by the test
+  function ppl_tb_fault fault_on(ppl_tb_job job);
+    ppl_tb_fault fault = new();
+    fault.srandom(int'(rng.next()));
+    fault.job = job;
+    if (job != null) fault.points = job.span_size();
+    fault.dring_base  = dring_base;
+    fault.dring_slots = 1 << sw.dring_log2;
+    fault.cring_base  = cring_base;
+    fault.cring_slots = 1 << sw.cring_log2;
+    return fault;
+  endfunction
 
   task cycles(int unsigned count);
     repeat (count) @(posedge vif.clk);

@@ -1,22 +1,22 @@
-class ppl_tb_alloc;
-  longint unsigned next;
+class ppl_tb_stride_draw;
+  rand bit [15:0] value;
 
-  function new(longint unsigned base);
-    next = base;
-  endfunction
-
-  // 16-byte aligned block at a random offset inside a 256-byte window
-  function longint unsigned take(longint unsigned bytes, int unsigned offset);
-    longint unsigned addr = next + 16 * longint'(offset % 16);
-    next = ((addr + bytes + 64 + 255) >> 8) << 8;
-    return addr;
-  endfunction
+  constraint c_classes {
+    value dist {
+      1 := 1,
+      [2 : 4] :/ 1,
+      [5 : 65535] :/ 1
+    };
+  }
+  // soft for the solver path, as in the job item
+  constraint c_direct_solve {soft value != 0;}
 endclass
 
 class ppl_tb_gen;
-  ppl_tb_rand rng;
   ppl_tb_mem mem;
   ppl_tb_alloc alloc;
+  ppl_tb_job_item item;
+  ppl_tb_stride_draw stride_draw;
   real sigma = 5792.6;
   real sigma_low = 90.5;
   int unsigned tone_bin = 1;
@@ -26,12 +26,68 @@ class ppl_tb_gen;
   ppl_tb_size_q ofdm_sizes;
   ppl_tb_size_q precoding_sizes;
 
-  function new(ppl_tb_rand rng, ppl_tb_mem mem, ppl_tb_alloc alloc);
-    this.rng = rng;
+  function new(longint unsigned seed, ppl_tb_mem mem, ppl_tb_alloc alloc);
     this.mem = mem;
     this.alloc = alloc;
+    item = new();
+    item.alloc = alloc;
+    item.srandom(int'(seed));
+    stride_draw = new();
+    stride_draw.srandom(int'(seed >> 32) ^ 32'h5A5A_0F0F);
     ofdm_sizes = ppl_tb_sizes::list(0);
     precoding_sizes = ppl_tb_sizes::list(1);
+  endfunction
+
+  // every draw starts from the item's defaults and the generator's knobs
+  function void start(string stimulus, longint unsigned room = 0);
+    item.defaults();
+    item.room = room;
+    item.stimulus = stimulus;
+    item.sigma = sigma;
+    item.sigma_low = sigma_low;
+    item.tone_bin = tone_bin;
+    item.tone_inverse = tone_inverse;
+    item.precoding_pct = precoding_pct;
+    item.small_pct = 25;
+    item.full_pct = 25;
+    item.noise.rand_mode(ignored_bits);
+    if (!ignored_bits) item.noise = 0;
+  endfunction
+
+  function void draw_failed(string what);
+    ppl_tb_log::error($sformatf("randomize() found no %s", what));
+    $fatal(1, "randomize() found no %s", what);
+  endfunction
+
+  // the item's buffers go to memory, with noise between strided input samples
+  function ppl_tb_job finish();
+    ppl_tb_job job = new();
+    job.desc = item.desc;
+    job.stimulus = item.stimulus;
+    write_input(job, item.payload);
+    prepare_output(job);
+    return job;
+  endfunction
+
+  function void write_input(ppl_tb_job job, ppl_sample_t payload[$]);
+    longint unsigned stride = job.desc.src_stride;
+    if (stride > 1 && stride <= 4) begin
+      for (longint unsigned addr = job.src_low(); addr < job.src_end(); addr += 4)
+      mem.write_word(addr, $urandom);
+    end else if (stride > 4) begin
+      foreach (payload[n])
+      for (int w = 0; w < 4; w++)
+      mem.write_word((job.src_sample_addr(n) & ~longint'(15)) + 4 * w, $urandom);
+    end
+    foreach (payload[n]) mem.write_word(job.src_sample_addr(n), payload[n]);
+  endfunction
+
+  // the size limit removes the bands that cannot meet it, so no dist value is ruled out
+  function void limit_size(longint unsigned limit);
+    if (limit < 4096) item.full_pct = 0;
+    if (limit < 128) item.precoding_pct = 100;
+    if (limit < 60) item.small_pct = 100;
+    if (limit < 12) $fatal(1, "no legal size up to %0d points", limit);
   endfunction
 
   function ppl_tb_job legal(int unsigned p2, bit inverse, string stimulus = "gauss",
@@ -42,53 +98,43 @@ class ppl_tb_gen;
   function ppl_tb_job legal_size(ppl_tb_size_t size, bit inverse, string stimulus = "gauss",
                                  longint unsigned room = 0, int unsigned src_stride = 1,
                                  int unsigned dst_stride = 1);
-    ppl_tb_job job = new();
-    int unsigned points = int'(ppl_tb_sizes::points(size));
-    longint unsigned src_room = 4 * longint'(points) * src_stride + 64;
-    longint unsigned dst_room = 4 * longint'(points) * dst_stride + 64;
-    if (room == 0) room = 8 * points;
-    if (src_room < room) src_room = room;
-    if (dst_room < room) dst_room = room;
-    job.desc = '0;
-    job.desc.p2 = size.p2;
-    job.desc.p3 = size.p3;
-    job.desc.p5 = size.p5;
-    job.desc.inverse = inverse;
-    job.desc.mode = ModeDynamic;
-    job.desc.tag = 16'(rng.next());
-    job.desc.src_stride = 16'(src_stride);
-    job.desc.dst_stride = 16'(dst_stride);
-    job.desc.src_addr = alloc.take(src_room, rng.range(0, 15));
-    job.desc.dst_addr = alloc.take(dst_room, rng.range(0, 15));
-
-    // bits the engine must ignore in dynamic mode
-    if (ignored_bits && rng.chance(50)) begin
-      job.desc.reserved_lo = 1'(rng.next());
-      job.desc.reserved_hi = 2'(rng.next());
-      job.desc.schedule = 28'(rng.next());
-      job.desc.schedule_reserved = 4'(rng.next());
-      job.desc.reserved = 32'(rng.next());
-    end
-    fill(job, stimulus);
-    prepare_output(job);
-    return job;
+    bit direction = inverse;
+    int unsigned input_stride = src_stride;
+    int unsigned output_stride = dst_stride;
+    start(stimulus, room);
+    item.c_size_weight.constraint_mode(0);
+    if (src_stride != 1 || dst_stride != 1) item.vary_strides();
+    if (!item.randomize() with {
+          p2 == size.p2;
+          p3 == size.p3;
+          p5 == size.p5;
+          inverse == direction;
+          src_stride == input_stride;
+          dst_stride == output_stride;
+        })
+      draw_failed($sformatf("legal job of %s", ppl_tb_sizes::name(size)));
+    return finish();
   endfunction
 
-  // a legal job at random strides, with every stride class about equally likely
   function ppl_tb_job strided(ppl_tb_size_t size, bit inverse, string stimulus = "gauss");
-    return legal_size(size, inverse, stimulus, 0, random_stride(), random_stride());
+    bit direction = inverse;
+    start(stimulus);
+    item.c_size_weight.constraint_mode(0);
+    item.vary_strides();
+    item.c_stride_weight.constraint_mode(1);
+    if (!item.randomize() with {
+          p2 == size.p2;
+          p3 == size.p3;
+          p5 == size.p5;
+          inverse == direction;
+        })
+      draw_failed("strided job");
+    return finish();
   endfunction
 
   function int unsigned random_stride();
-    case (rng.range(
-        0, 4
-    ))
-      0: return 1;
-      1: return rng.range(2, 4);
-      2: return rng.range(5, 40);
-      3: return rng.range(41, 4096);
-      default: return rng.range(60000, 65535);
-    endcase
+    if (!stride_draw.randomize()) draw_failed("stride");
+    return stride_draw.value;
   endfunction
 
   // Output samples start as DEAD_BEEF. Words that share a beat with a sample, or sit right
@@ -122,22 +168,24 @@ class ppl_tb_gen;
 
   // a legal size of either class, no larger than the limit
   function ppl_tb_size_t random_size(longint unsigned limit = MaxN);
-    bit precoding = rng.chance(precoding_pct);
-    ppl_tb_size_q sizes = precoding ? precoding_sizes : ofdm_sizes;
-    int unsigned count = 0;
-    while (count < sizes.size() && ppl_tb_sizes::points(sizes[count]) <= limit) count++;
-    if (count == 0) $fatal(1, "no legal size up to %0d points", limit);
-    return sizes[rng.range(0, count-1)];
+    start("zero");
+    item.build = 0;
+    limit_size(limit);
+    if (!item.randomize() with {`PPL_TB_POINTS <= limit;}) draw_failed("size");
+    return item.exponents();
   endfunction
 
   function ppl_tb_size_t random_precoding_size();
-    return precoding_sizes[rng.range(0, precoding_sizes.size()-1)];
+    start("zero");
+    item.build = 0;
+    item.precoding_pct = 100;
+    if (!item.randomize()) draw_failed("precoding size");
+    return item.exponents();
   endfunction
 
-  // Fisher-Yates on the generator's own stream, so the order follows +SEED
   function void shuffle(ref ppl_tb_job jobs[$]);
     for (int unsigned k = jobs.size(); k > 1; k--) begin
-      int unsigned pick = rng.range(0, k - 1);
+      int unsigned pick = $urandom_range(k - 1);
       ppl_tb_job   held = jobs[k-1];
       jobs[k-1]  = jobs[pick];
       jobs[pick] = held;
@@ -145,90 +193,33 @@ class ppl_tb_gen;
   endfunction
 
   function ppl_tb_job random_legal(string stimulus = "gauss");
-    ppl_tb_size_t size = random_size();
-    bit inverse = rng.chance(50);
-    return legal_size(size, inverse, stimulus);
+    start(stimulus);
+    if (!item.randomize()) draw_failed("legal job");
+    return finish();
+  endfunction
+
+  function ppl_tb_job banded(ppl_tb_band_e wanted, string stimulus = "gauss");
+    start(stimulus);
+    item.c_size_weight.constraint_mode(0);
+    if (!item.randomize() with {band == wanted;}) draw_failed("job in a size band");
+    return finish();
   endfunction
 
   function ppl_tb_job small_legal(string stimulus = "gauss");
-    ppl_tb_size_t size = random_size(512);
-    bit inverse = rng.chance(50);
-    return legal_size(size, inverse, stimulus);
+    start(stimulus);
+    limit_size(512);
+    if (!item.randomize() with {`PPL_TB_POINTS <= 512;}) draw_failed("small legal job");
+    return finish();
   endfunction
 
-  function ppl_sample_t stimulus_sample(string stimulus, int unsigned n, int unsigned size);
-    ppl_sample_t sample = '0;
-    case (stimulus)
-      "gauss": begin
-        sample.i = 16'(rng.gauss(sigma));
-        sample.q = 16'(rng.gauss(sigma));
-      end
-      "gauss_low": begin
-        sample.i = 16'(rng.gauss(sigma_low));
-        sample.q = 16'(rng.gauss(sigma_low));
-      end
-      "uniform": sample = 32'(rng.next());
-      "dc": begin
-        sample.i = 16'sd32767;
-        sample.q = 16'sd32767;
-      end
-      "dc_negative": begin
-        sample.i = -16'sd32768;
-        sample.q = -16'sd32768;
-      end
-      "alternate": begin
-        sample.i = n[0] ? -16'sd32768 : 16'sd32767;
-        sample.q = n[0] ? 16'sd32767 : -16'sd32768;
-      end
-      "impulse_last":
-      if (n == size - 1) begin
-        sample.i = 16'sd32767;
-        sample.q = -16'sd32768;
-      end
-      "conjugate_pair": if (n == 0 || n == 64) sample.q = 16'sd16384;
-      "conjugate_single": if (n == 0) sample.q = 16'sd16384;
-      "zero": sample = '0;
-      "q_min": begin
-        sample.i = n[0] ? -16'sd32768 : 16'sd32767;
-        sample.q = -16'sd32768;
-      end
-      "tone_max", "tone_sign": begin
-        real angle = 2.0 * 3.14159265358979323846 * real'((longint'(n) * tone_bin) % size) /
-            real'(size);
-        real re = $cos(angle);
-        real im = tone_inverse ? -$sin(angle) : $sin(angle);
-        if (stimulus == "tone_sign") begin
-          sample.i = (re >= 0.0) ? 16'sd32767 : -16'sd32768;
-          sample.q = (im >= 0.0) ? 16'sd32767 : -16'sd32768;
-        end else begin
-          sample.i = 16'($rtoi(re * 32767.0 + ((re >= 0.0) ? 0.5 : -0.5)));
-          sample.q = 16'($rtoi(im * 32767.0 + ((im >= 0.0) ? 0.5 : -0.5)));
-        end
-      end
-      "pair_max": begin
-        sample.i = (n % 2 == 0) ? 16'sd32767 : -16'sd32768;
-        sample.q = (n % 3 == 0) ? 16'sd32767 : -16'sd32768;
-      end
-      default: $fatal(1, "unknown stimulus %s", stimulus);
-    endcase
-    return sample;
-  endfunction
-
-  // words between strided input samples hold noise the engine must not pick up
+  // payload of the job's present size and stride, drawn by the item's stimulus rules
   function void fill(ppl_tb_job job, string stimulus);
-    int unsigned size = job.span_size();
-    longint unsigned stride = job.desc.src_stride;
+    ppl_sample_t payload[$];
+    start(stimulus);
     job.stimulus = stimulus;
-    if (stride > 1 && stride <= 4) begin
-      for (longint unsigned addr = job.src_low(); addr < job.src_end(); addr += 4)
-      mem.write_word(addr, 32'(rng.next()));
-    end else if (stride > 4) begin
-      for (int unsigned n = 0; n < size; n++)
-      for (int w = 0; w < 4; w++)
-      mem.write_word((job.src_sample_addr(n) & ~longint'(15)) + 4 * w, 32'(rng.next()));
-    end
-    for (int unsigned n = 0; n < size; n++)
-    mem.write_word(job.src_sample_addr(n), stimulus_sample(stimulus, n, size));
+    for (int unsigned n = 0; n < job.span_size(); n++)
+    payload.push_back(item.sample(stimulus, n, job.span_size()));
+    write_input(job, payload);
   endfunction
 
   function void resize(ppl_tb_job job, ppl_tb_size_t size);
@@ -237,176 +228,481 @@ class ppl_tb_gen;
     job.desc.p5 = size.p5;
   endfunction
 
+  // a legal fixed schedule for the job's size
   function void fixed_schedule(ppl_tb_job job);
+    start("zero");
+    item.build = 0;
+    item.c_size_weight.constraint_mode(0);
+    item.c_dynamic.constraint_mode(0);
+    if (!item.randomize() with {
+          p2 == job.desc.p2;
+          p3 == job.desc.p3;
+          p5 == job.desc.p5;
+          mode == ModeFixed;
+        })
+      draw_failed("fixed schedule");
     job.desc.mode = ModeFixed;
+    job.desc.schedule = {item.out_shift, item.pass_shift};
     job.desc.schedule_reserved = 0;
-    job.desc.schedule = '0;
-    for (int p = 0; p < job.num_passes(); p++) job.desc.schedule[3*p+:3] = 3'(rng.range(0, 7));
-    job.desc.schedule[27:24] = 4'(rng.range(0, 15));
   endfunction
 
-  // a descriptor that fails a check, or uses a mode, stride or fence on a small job
+  // A descriptor that fails a check, or one with a mode, stride or fence that runs. Sizes
+  // are 128 to 512 points unless the kind names a size or a precoding job.
   function ppl_tb_job rejected(string kind);
-    ppl_tb_job   job = legal(rng.range(7, 9), rng.chance(50), "uniform", 8 * MaxN);
-    int unsigned passes;
+    bit ok;
+    start("uniform", 8 * MaxN);
+    item.allow_rejection();
+    item.c_size_weight.constraint_mode(0);
+    item.c_dynamic.constraint_mode(0);
+    item.c_unfenced.constraint_mode(0);
+    if (kind inside {"stride_two", "dst_stride_two", "precoding_stride_two", "stride_high_src",
+                     "stride_high_dst"})
+      item.vary_strides();
+    if (kind inside {"high_src", "high_dst", "precoding_high_src", "precoding_high_dst",
+                     "stride_high_src", "stride_high_dst"})
+      item.c_heap.constraint_mode(0);
+    if (kind inside {"size_and_mode", "mode_and_stride", "schedule_and_stride",
+                     "stride_and_address"})
+      item.c_single.constraint_mode(0);
+
     case (kind)
-      "size_small": job.desc.p2 = 4'(rng.range(0, 6));
-      "size_large": job.desc.p2 = 4'(rng.range(13, 15));
-      "size_p5": job.desc.p5 = 2'(rng.range(1, 3));
-      "size_p2_low": begin
-        job.desc.p2 = 4'(rng.range(0, 1));
-        job.desc.p3 = 3'(rng.range(1, 3));
-      end
-      "size_too_big": begin
-        job.desc.p2 = 6;
-        job.desc.p3 = 4;
-      end
-      "mode": job.desc.mode = ModeReserved;
-      "schedule_reserved": begin
-        job.desc.mode = ModeFixed;
-        job.desc.schedule = '0;
-        job.desc.schedule_reserved = 4'(rng.range(1, 15));
-      end
-      "schedule_field": begin
-        job.desc.mode = ModeFixed;
-        job.desc.schedule_reserved = 0;
-        job.desc.schedule = '0;
-        passes = job.num_passes();
-        job.desc.schedule[3*rng.range(passes, 7)+:3] = 3'(rng.range(1, 7));
-      end
-      "stride_src": job.desc.src_stride = 0;
-      "stride_dst": job.desc.dst_stride = 0;
-      "misaligned_src": job.desc.src_addr += 4 * rng.range(1, 3);
-      "misaligned_dst": job.desc.dst_addr += 4 * rng.range(1, 3);
-      "high_src": job.desc.src_addr = (longint'(1) << AddrWidth) - 4 * job.full_size() + 16;
-      "high_dst": job.desc.dst_addr = (longint'(1) << AddrWidth) - 4 * job.full_size() + 16;
-      "wild_src": job.desc.src_addr[40+rng.range(0, 23)] = 1;
-      "wild_dst": job.desc.dst_addr[40+rng.range(0, 23)] = 1;
-      "size_p2_six": resize(job, ppl_tb_sizes::make(6));
-      "size_p2_zero": resize(job, ppl_tb_sizes::make(0, rng.range(1, 5), rng.range(0, 2)));
-      "size_20": resize(job, ppl_tb_sizes::make(2, 0, 1));
-      "size_640": resize(job, ppl_tb_sizes::make(7, 0, 1));
-      "size_6480": resize(job, ppl_tb_sizes::make(4, 4, 1));
-      "size_3888": resize(job, ppl_tb_sizes::make(4, 5));
-      "precoding_stride_zero": begin
-        resize(job, random_precoding_size());
-        if (rng.chance(50)) job.desc.src_stride = 0;
-        else job.desc.dst_stride = 0;
-      end
-      "precoding_misaligned": begin
-        resize(job, random_precoding_size());
-        job.desc.dst_addr += 4 * rng.range(1, 3);
-      end
-      "precoding_schedule_reserved": begin
-        resize(job, random_precoding_size());
-        fixed_schedule(job);
-        job.desc.schedule_reserved = 4'(rng.range(1, 15));
-      end
-      "stride_high_src": begin
-        job.desc.src_stride = 16'(rng.range(5, 65535));
-        job.desc.src_addr = (((longint'(1) << AddrWidth) - 4 * (job.full_size() - 1) *
-                              job.desc.src_stride) | 15) + 1;
-      end
-      "stride_high_dst": begin
-        job.desc.dst_stride = 65535;
-        job.desc.dst_addr = (((longint'(1) << AddrWidth) - 4 * (job.full_size() - 1) * 65535) | 15) +
-            1;
-      end
-      "size_p2_one": resize(job, ppl_tb_sizes::make(1, rng.range(1, 5), rng.range(0, 2)));
-      "size_3456": resize(job, ppl_tb_sizes::make(7, 3));
-      "size_3600": resize(job, ppl_tb_sizes::make(4, 2, 2));
-      "size_p2_13": resize(job, ppl_tb_sizes::make(13));
-      "size_p2_12_p3": resize(job, ppl_tb_sizes::make(12, 1));
-      "precoding_fixed": begin
-        resize(job, random_precoding_size());
-        fixed_schedule(job);
-      end
-      "precoding_unscaled": begin
-        resize(job, random_precoding_size());
-        job.desc.mode = ModeUnscaled;
-      end
-      "precoding_stride_two": begin
-        resize(job, random_precoding_size());
-        job.desc.src_stride = 2;
-      end
-      "precoding_fence": begin
-        resize(job, random_precoding_size());
-        job.desc.fence = 1;
-      end
-      "precoding_schedule_field": begin
-        resize(job, random_precoding_size());
-        job.desc.mode = ModeFixed;
-        job.desc.schedule_reserved = 0;
-        job.desc.schedule = '0;
-        passes = job.num_passes();
-        job.desc.schedule[3*rng.range(passes, 7)+:3] = 3'(rng.range(1, 7));
-      end
+      "size_small":
+      ok = item.randomize() with {
+        first == CheckSize;
+        p2 <= 6;
+        p3 == 0;
+        p5 == 0;
+      };
+      "size_large":
+      ok = item.randomize() with {
+        first == CheckSize;
+        p2 >= 13;
+        p3 == 0;
+        p5 == 0;
+      };
+      "size_p5":
+      ok = item.randomize() with {
+        first == CheckSize;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 != 0;
+      };
+      "size_p2_low":
+      ok = item.randomize() with {
+        first == CheckSize;
+        p2 <= 1;
+        p3 inside {[1 : 3]};
+        p5 == 0;
+      };
+      "size_too_big":
+      ok = item.randomize() with {
+        first == CheckSize;
+        p2 == 6;
+        p3 == 4;
+        p5 == 0;
+      };
+      "size_p2_six":
+      ok = item.randomize() with {
+        first == CheckSize;
+        p2 == 6;
+        p3 == 0;
+        p5 == 0;
+      };
+      "size_p2_zero":
+      ok = item.randomize() with {
+        first == CheckSize;
+        p2 == 0;
+        p3 inside {[1 : 5]};
+        p5 <= 2;
+      };
+      "size_p2_one":
+      ok = item.randomize() with {
+        first == CheckSize;
+        p2 == 1;
+        p3 inside {[1 : 5]};
+        p5 <= 2;
+      };
+      "size_20":
+      ok = item.randomize() with {
+        first == CheckSize;
+        p2 == 2;
+        p3 == 0;
+        p5 == 1;
+      };
+      "size_640":
+      ok = item.randomize() with {
+        first == CheckSize;
+        p2 == 7;
+        p3 == 0;
+        p5 == 1;
+      };
+      "size_6480":
+      ok = item.randomize() with {
+        first == CheckSize;
+        p2 == 4;
+        p3 == 4;
+        p5 == 1;
+      };
+      "size_3888":
+      ok = item.randomize() with {
+        first == CheckSize;
+        p2 == 4;
+        p3 == 5;
+        p5 == 0;
+      };
+      "size_3456":
+      ok = item.randomize() with {
+        first == CheckSize;
+        p2 == 7;
+        p3 == 3;
+        p5 == 0;
+      };
+      "size_3600":
+      ok = item.randomize() with {
+        first == CheckSize;
+        p2 == 4;
+        p3 == 2;
+        p5 == 2;
+      };
+      "size_p2_13":
+      ok = item.randomize() with {
+        first == CheckSize;
+        p2 == 13;
+        p3 == 0;
+        p5 == 0;
+      };
+      "size_p2_12_p3":
+      ok = item.randomize() with {
+        first == CheckSize;
+        p2 == 12;
+        p3 == 1;
+        p5 == 0;
+      };
+      "mode":
+      ok = item.randomize() with {
+        first == CheckMode;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+      };
+      "schedule_reserved":
+      ok = item.randomize() with {
+        first == CheckSchedule;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        schedule_reserved != 0;
+        (pass_shift >> (3 * `PPL_TB_PASSES)) == 0;
+      };
+      "schedule_field":
+      ok = item.randomize() with {
+        first == CheckSchedule;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        schedule_reserved == 0;
+      };
+      "stride_src":
+      ok = item.randomize() with {
+        first == CheckStride;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        src_stride == 0;
+        dst_stride == 1;
+      };
+      "stride_dst":
+      ok = item.randomize() with {
+        first == CheckStride;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        src_stride == 1;
+        dst_stride == 0;
+      };
+      "misaligned_src":
+      ok = item.randomize() with {
+        first == CheckAddress;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        src_place == PlaceMisaligned;
+        dst_place < PlaceMisaligned;
+      };
+      "misaligned_dst":
+      ok = item.randomize() with {
+        first == CheckAddress;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        src_place < PlaceMisaligned;
+        dst_place == PlaceMisaligned;
+      };
+      "high_src":
+      ok = item.randomize() with {
+        first == CheckAddress;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        src_place == PlaceBeyond;
+        dst_place inside {PlaceHeap, PlacePageEnd};
+      };
+      "high_dst":
+      ok = item.randomize() with {
+        first == CheckAddress;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        src_place inside {PlaceHeap, PlacePageEnd};
+        dst_place == PlaceBeyond;
+      };
+      "wild_src":
+      ok = item.randomize() with {
+        first == CheckAddress;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        src_place == PlaceWild;
+        dst_place < PlaceMisaligned;
+      };
+      "wild_dst":
+      ok = item.randomize() with {
+        first == CheckAddress;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        src_place < PlaceMisaligned;
+        dst_place == PlaceWild;
+      };
+      "stride_high_src":
+      ok = item.randomize() with {
+        first == CheckAddress;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        src_stride >= 5;
+        dst_stride == 1;
+        src_place == PlaceBeyond;
+        dst_place inside {PlaceHeap, PlacePageEnd};
+      };
+      "stride_high_dst":
+      ok = item.randomize() with {
+        first == CheckAddress;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        src_stride == 1;
+        dst_stride == 65535;
+        src_place inside {PlaceHeap, PlacePageEnd};
+        dst_place == PlaceBeyond;
+      };
+      "precoding_stride_zero":
+      ok = item.randomize() with {
+        first == CheckStride;
+        p3 != 0;
+      };
+      "precoding_misaligned":
+      ok = item.randomize() with {
+        first == CheckAddress;
+        p3 != 0;
+        src_place < PlaceMisaligned;
+        dst_place == PlaceMisaligned;
+      };
+      "precoding_schedule_reserved":
+      ok = item.randomize() with {
+        first == CheckSchedule;
+        p3 != 0;
+        schedule_reserved != 0;
+        (pass_shift >> (3 * `PPL_TB_PASSES)) == 0;
+      };
+      "precoding_schedule_field":
+      ok = item.randomize() with {
+        first == CheckSchedule;
+        p3 != 0;
+        schedule_reserved == 0;
+      };
+      "precoding_high_src":
+      ok = item.randomize() with {
+        first == CheckAddress;
+        p3 != 0;
+        src_place == PlaceBeyond;
+        dst_place inside {PlaceHeap, PlacePageEnd};
+      };
+      "precoding_high_dst":
+      ok = item.randomize() with {
+        first == CheckAddress;
+        p3 != 0;
+        src_place inside {PlaceHeap, PlacePageEnd};
+        dst_place == PlaceBeyond;
+      };
+      "precoding_fixed":
+      ok = item.randomize() with {
+        first == CheckNone;
+        p3 != 0;
+        mode == ModeFixed;
+      };
+      "precoding_unscaled":
+      ok = item.randomize() with {
+        first == CheckNone;
+        p3 != 0;
+        mode == ModeUnscaled;
+      };
+      "precoding_stride_two":
+      ok = item.randomize() with {
+        first == CheckNone;
+        p3 != 0;
+        src_stride == 2;
+        dst_stride == 1;
+      };
+      "precoding_fence":
+      ok = item.randomize() with {
+        first == CheckNone;
+        p3 != 0;
+        fence == 1;
+      };
       // 2,916 points take seven passes, so field 6 is still a pass of the job
-      "precoding_schedule_last": begin
-        resize(job, ppl_tb_sizes::make(2, 6));
-        fixed_schedule(job);
-        job.desc.schedule[18+:3] = 3'(rng.range(1, 7));
-      end
-      "precoding_high_src": begin
-        resize(job, random_precoding_size());
-        job.desc.src_addr = (longint'(1) << AddrWidth) - 4 * job.full_size() + 16;
-      end
-      "precoding_high_dst": begin
-        resize(job, random_precoding_size());
-        job.desc.dst_addr = (longint'(1) << AddrWidth) - 4 * job.full_size() + 16;
-      end
-      "fixed": fixed_schedule(job);
-      "unscaled": job.desc.mode = ModeUnscaled;
-      "stride_two": job.desc.src_stride = 2;
-      "dst_stride_two": job.desc.dst_stride = 2;
-      "fence": job.desc.fence = 1;
-      "size_and_mode": begin
-        job.desc.p2   = 13;
-        job.desc.mode = ModeReserved;
-      end
-      "mode_and_stride": begin
-        job.desc.mode = ModeReserved;
-        job.desc.src_stride = 0;
-      end
-      "schedule_and_stride": begin
-        job.desc.mode = ModeFixed;
-        job.desc.schedule = '0;
-        job.desc.schedule_reserved = 1;
-        job.desc.dst_stride = 0;
-      end
-      "stride_and_address": begin
-        job.desc.src_stride = 0;
-        job.desc.dst_addr += 8;
-      end
-      "address_and_fence": begin
-        job.desc.fence = 1;
-        job.desc.src_addr += 4;
-      end
-      "precoding_and_stride": begin
-        job.desc.p2 = 2;
-        job.desc.p3 = 1;
-        job.desc.dst_stride = 0;
-      end
+      "precoding_schedule_last":
+      ok = item.randomize() with {
+        first == CheckNone;
+        p2 == 2;
+        p3 == 6;
+        p5 == 0;
+        mode == ModeFixed;
+        pass_shift[20:18] != 0;
+      };
+      "fixed":
+      ok = item.randomize() with {
+        first == CheckNone;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        mode == ModeFixed;
+      };
+      "unscaled":
+      ok = item.randomize() with {
+        first == CheckNone;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        mode == ModeUnscaled;
+      };
+      "stride_two":
+      ok = item.randomize() with {
+        first == CheckNone;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        src_stride == 2;
+        dst_stride == 1;
+      };
+      "dst_stride_two":
+      ok = item.randomize() with {
+        first == CheckNone;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        src_stride == 1;
+        dst_stride == 2;
+      };
+      "fence":
+      ok = item.randomize() with {
+        first == CheckNone;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        fence == 1;
+      };
+      "size_and_mode":
+      ok = item.randomize() with {
+        first == CheckSize;
+        p2 == 13;
+        p3 == 0;
+        p5 == 0;
+        later == 4'b0001;
+      };
+      "mode_and_stride":
+      ok = item.randomize() with {
+        first == CheckMode;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        later == 4'b0100;
+        src_stride == 0;
+      };
+      "schedule_and_stride":
+      ok = item.randomize() with {
+        first == CheckSchedule;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        later == 4'b0100;
+        schedule_reserved != 0;
+        dst_stride == 0;
+      };
+      "stride_and_address":
+      ok = item.randomize() with {
+        first == CheckStride;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        later == 4'b1000;
+        src_stride == 0;
+        dst_place == PlaceMisaligned;
+      };
+      "address_and_fence":
+      ok = item.randomize() with {
+        first == CheckAddress;
+        p2 inside {[7 : 9]};
+        p3 == 0;
+        p5 == 0;
+        fence == 1;
+        src_place == PlaceMisaligned;
+        dst_place < PlaceMisaligned;
+      };
+      "precoding_and_stride":
+      ok = item.randomize() with {
+        first == CheckStride;
+        p2 == 2;
+        p3 == 1;
+        p5 == 0;
+        dst_stride == 0;
+      };
       default: $fatal(1, "unknown rejection %s", kind);
     endcase
-    job.stimulus = kind;
-    prepare_output(job);
-    return job;
+    if (!ok) draw_failed($sformatf("descriptor of kind %s", kind));
+    item.stimulus = kind;
+    return finish();
+  endfunction
+
+  // any descriptor that fails a check, on unit strides in heap memory
+  function ppl_tb_job random_rejected(string stimulus = "uniform");
+    start(stimulus, 8 * MaxN);
+    item.allow_rejection();
+    item.c_dynamic.constraint_mode(0);
+    item.c_size_weight.constraint_mode(0);
+    if (!item.randomize() with {first != CheckNone;}) draw_failed("rejected descriptor");
+    return finish();
   endfunction
 
   // a legal job whose input or output ends on the last byte below 2^40
-  function ppl_tb_job legal_at_top(bit output_side, ppl_tb_size_t size = ppl_tb_sizes::make(7));
-    ppl_tb_job job = legal_size(size, rng.chance(50), "gauss");
-    longint unsigned top = (longint'(1) << AddrWidth) - 4 * job.full_size();
-    if (output_side) begin
-      job.desc.dst_addr = top;
-      prepare_output(job);
-    end else begin
-      job.desc.src_addr = top;
-      fill(job, "gauss");
-    end
-    job.stimulus = output_side ? "output at top" : "input at top";
-    return job;
+  function ppl_tb_job legal_at_top(bit output_side, ppl_tb_size_t size = ppl_tb_sizes::make(7),
+                                   int unsigned stride = 1);
+    start("gauss");
+    item.c_size_weight.constraint_mode(0);
+    if (stride != 1) item.vary_strides();
+    item.c_heap.constraint_mode(0);
+    item.c_place_weight.constraint_mode(0);
+    if (!item.randomize() with {
+          p2 == size.p2;
+          p3 == size.p3;
+          p5 == size.p5;
+          (output_side ? dst_stride : src_stride) == stride;
+          (output_side ? src_stride : dst_stride) == 1;
+          (output_side ? dst_place : src_place) == PlaceTop;
+          (output_side ? src_place : dst_place) inside {PlaceHeap, PlacePageEnd};
+        })
+      draw_failed("job at the top of the address space");
+    item.stimulus = output_side ? "output at top" : "input at top";
+    return finish();
   endfunction
 endclass
-

@@ -64,6 +64,324 @@ class ppl_tb_sizes;
   endfunction
 endclass
 
+// descriptor checks in the order the engine applies them
+typedef enum bit [2:0] {
+  CheckNone,
+  CheckSize,
+  CheckMode,
+  CheckSchedule,
+  CheckStride,
+  CheckAddress
+} ppl_tb_check_e;
+
+typedef enum bit [1:0] {
+  BandSmall,
+  BandPrecoding,
+  BandOfdm,
+  BandFull
+} ppl_tb_band_e;
+
+typedef enum bit [2:0] {
+  PlaceHeap,
+  PlacePageEnd,
+  PlaceTop,
+  PlaceMisaligned,
+  PlaceBeyond,
+  PlaceWild
+} ppl_tb_place_e;
+
+// N and the pass count from the exponents, for every encodable descriptor. Both are written
+// as tables, because a multiplier or divider in a constraint makes every solver call slower.
+`define PPL_TB_POWER3(k) ((p3 == 0) ? 40'd``k : (p3 == 1) ? 40'd``k * 3 : (p3 == 2) ? 40'd``k * 9 : \
+    (p3 == 3) ? 40'd``k * 27 : (p3 == 4) ? 40'd``k * 81 : (p3 == 5) ? 40'd``k * 243 : \
+    (p3 == 6) ? 40'd``k * 729 : 40'd``k * 2187)
+`define PPL_TB_POINTS \
+  (((p5 == 0) ? `PPL_TB_POWER3(1) : (p5 == 1) ? `PPL_TB_POWER3(5) : (p5 == 2) ? `PPL_TB_POWER3(25) : \
+    `PPL_TB_POWER3(125)) << p2)
+`define PPL_TB_PASSES \
+  (((p2 == 0) ? 0 : (p2 <= 3) ? 1 : (p2 <= 6) ? 2 : (p2 <= 9) ? 3 : (p2 <= 12) ? 4 : 5) + p3 + p5)
+
+class ppl_tb_job_item;
+  rand bit [3:0] p2;
+  rand bit [2:0] p3;
+  rand bit [1:0] p5;
+  rand ppl_tb_band_e band;
+  rand bit inverse;
+  rand ppl_mode_e mode;
+  rand bit [23:0] pass_shift;
+  rand bit [3:0] out_shift;
+  rand bit [3:0] schedule_reserved;
+  rand bit fence;
+  rand bit [15:0] tag;
+  rand bit [15:0] src_stride;
+  rand bit [15:0] dst_stride;
+  rand ppl_tb_place_e src_place;
+  rand ppl_tb_place_e dst_place;
+  rand bit [7:0] src_slot;
+  rand bit [7:0] dst_slot;
+  rand bit [3:0] src_skew;
+  rand bit [3:0] dst_skew;
+  rand bit [4:0] src_wild;
+  rand bit [4:0] dst_wild;
+  rand ppl_tb_check_e first;
+  rand bit [3:0] later;
+  rand bit noise;
+  rand bit [2:0] reserved_bits;
+  rand bit [31:0] reserved_word;
+
+  // shares in percent
+  int unsigned precoding_pct = 50;
+  int unsigned small_pct = 25;
+  int unsigned full_pct = 25;
+
+  // buffers and payload
+  bit build = 1;
+  ppl_tb_alloc alloc;
+  longint unsigned room;
+  string stimulus = "gauss";
+  real sigma = 5792.6;
+  real sigma_low = 90.5;
+  int unsigned tone_bin = 1;
+  bit tone_inverse;
+  ppl_desc_t desc;
+  ppl_sample_t payload[$];
+
+  // the first failing check, and in later[c - CheckMode] any later one that fails too
+  constraint c_checks {
+    ((p2 inside {[7 : 12]} && p3 == 0 && p5 == 0) ||
+     (p2 >= 2 && p3 != 0 && `PPL_TB_POINTS <= 3240)) == (first != CheckSize);
+    (mode == ModeReserved) == (first == CheckMode || later[0]);
+    (mode == ModeFixed && (schedule_reserved != 0 || (pass_shift >> (3 * `PPL_TB_PASSES)) != 0)) ==
+        (first == CheckSchedule || later[1]);
+    (src_stride == 0 || dst_stride == 0) == (first == CheckStride || later[2]);
+    (src_place >= PlaceMisaligned || dst_place >= PlaceMisaligned) ==
+        (first == CheckAddress || later[3]);
+    first == CheckNone -> later == 0;
+    first >= CheckMode -> !later[0];
+    first >= CheckSchedule -> !later[1];
+    first >= CheckStride -> !later[2];
+    first >= CheckAddress -> !later[3];
+  }
+
+  constraint c_bands {
+    first != CheckSize -> (band == BandFull) == (p3 == 0 && p2 == 12);
+    first != CheckSize -> (band == BandOfdm) == (p3 == 0 && p2 != 12);
+    first != CheckSize -> (band == BandSmall) == (p3 != 0 && `PPL_TB_POINTS <= 48);
+  }
+
+  constraint c_places {
+    src_place == PlacePageEnd -> src_slot >= 240;
+    dst_place == PlacePageEnd -> dst_slot >= 240;
+    src_place == PlaceMisaligned -> src_skew != 0;
+    dst_place == PlaceMisaligned -> dst_skew != 0;
+    src_place == PlaceWild -> src_wild < 24;
+    dst_place == PlaceWild -> dst_wild < 24;
+  }
+
+  // Defaults, switched off by the draws that need something else. c_legal and c_unit_stride
+  // go off through allow_rejection() and vary_strides() only.
+  constraint c_legal {first == CheckNone;}
+  constraint c_single {later == 0;}
+  constraint c_dynamic {mode == ModeDynamic;}
+  constraint c_unfenced {fence == 0;}
+  constraint c_unit_stride {
+    src_stride <= 1;
+    dst_stride <= 1;
+  }
+  constraint c_heap {
+    !(src_place inside {PlaceTop, PlaceBeyond});
+    !(dst_place inside {PlaceTop, PlaceBeyond});
+  }
+
+  // A dist value is fixed by Verilator before it solves, so a draw that pins a weighted
+  // field must switch its weights off or set them to zero, or randomize() fails.
+  constraint c_size_weight {
+    band dist {
+      BandSmall := precoding_pct * small_pct,
+      BandPrecoding := precoding_pct * (100 - small_pct),
+      BandOfdm := (100 - precoding_pct) * (100 - full_pct),
+      BandFull := (100 - precoding_pct) * full_pct
+    };
+  }
+  constraint c_place_weight {
+    src_place dist {
+      PlaceHeap := 3,
+      PlacePageEnd := 1
+    };
+    dst_place dist {
+      PlaceHeap := 3,
+      PlacePageEnd := 1
+    };
+  }
+  constraint c_stride_weight {
+    src_stride dist {
+      1 := 1,
+      [2 : 4] :/ 1,
+      [5 : 65535] :/ 1
+    };
+    dst_stride dist {
+      1 := 1,
+      [2 : 4] :/ 1,
+      [5 : 65535] :/ 1
+    };
+  }
+
+  // A zero tag would look like the tag of a FETCH record. The constraint is soft because
+  // each call is solved afresh by Verilator only while the item holds a soft constraint,
+  // and otherwise near-identical descriptors come out of one cached hash cell.
+  constraint c_direct_solve {soft tag != 0;}
+
+  // Fields that the defaults fix are left out of the solve, because each fixed bit costs
+  // the solver about one more round trip per call. The two switches below hand them back.
+  function void defaults();
+    constraint_mode(1);
+    c_stride_weight.constraint_mode(0);
+    hold_strides(1);
+    first = CheckNone;
+    later = '0;
+    first.rand_mode(0);
+    later.rand_mode(0);
+    build = 1;
+    room  = 0;
+  endfunction
+
+  function void hold_strides(bit held);
+    src_stride = 1;
+    dst_stride = 1;
+    src_stride.rand_mode(!held);
+    dst_stride.rand_mode(!held);
+  endfunction
+
+  function void vary_strides();
+    c_unit_stride.constraint_mode(0);
+    hold_strides(0);
+  endfunction
+
+  function void allow_rejection();
+    c_legal.constraint_mode(0);
+    c_place_weight.constraint_mode(0);
+    first.rand_mode(1);
+    later.rand_mode(1);
+    hold_strides(0);
+  endfunction
+
+  function ppl_tb_size_t exponents();
+    return ppl_tb_sizes::make(p2, p3, p5);
+  endfunction
+
+  function int unsigned span_points();
+    longint unsigned n = ppl_tb_sizes::points(exponents());
+    return (n > MaxN) ? MaxN : int'(n);
+  endfunction
+
+  function longint unsigned place(ppl_tb_place_e where, bit [15:0] stride, bit [7:0] slot,
+                                  bit [3:0] skew, bit [4:0] wild);
+    longint unsigned top = longint'(1) << AddrWidth;
+    longint unsigned pitch = (stride == 0) ? 4 : 4 * longint'(stride);
+    longint unsigned span = pitch * longint'(span_points() - 1) + 4;
+    longint unsigned bytes = 8 * longint'(span_points());
+    longint unsigned addr;
+    if (bytes < span + 64) bytes = span + 64;
+    if (bytes < room) bytes = room;
+    if (where == PlaceTop) return ((top - span) >> 4) << 4;
+    if (where == PlaceBeyond) return ((top - span) | 15) + 1;
+    addr = alloc.take(bytes, 16 * longint'(slot));
+    if (where == PlaceMisaligned) addr += skew;
+    if (where == PlaceWild) addr |= longint'(1) << (AddrWidth + wild);
+    return addr;
+  endfunction
+
+  function void post_randomize();
+    desc = '0;
+    desc.p2 = p2;
+    desc.p3 = p3;
+    desc.p5 = p5;
+    desc.inverse = inverse;
+    desc.mode = mode;
+    desc.fence = fence;
+    desc.tag = tag;
+    desc.src_stride = src_stride;
+    desc.dst_stride = dst_stride;
+    desc.schedule = {out_shift, pass_shift};
+    desc.schedule_reserved = schedule_reserved;
+
+    // bits the engine must ignore, zero on a quiet descriptor
+    if (noise) begin
+      desc.reserved_lo = reserved_bits[0];
+      desc.reserved_hi = reserved_bits[2:1];
+      desc.reserved = reserved_word;
+    end else if (mode != ModeFixed) begin
+      desc.schedule = '0;
+      desc.schedule_reserved = '0;
+    end
+
+    payload.delete();
+    if (!build) return;
+    desc.src_addr = place(src_place, src_stride, src_slot, src_skew, src_wild);
+    desc.dst_addr = place(dst_place, dst_stride, dst_slot, dst_skew, dst_wild);
+    for (int unsigned n = 0; n < span_points(); n++)
+    payload.push_back(sample (stimulus, n, span_points()));
+  endfunction
+
+  function ppl_sample_t sample (string stimulus, int unsigned n, int unsigned size);
+    ppl_sample_t value = '0;
+    case (stimulus)
+      "gauss": begin
+        value.i = 16'(ppl_tb_gauss(sigma));
+        value.q = 16'(ppl_tb_gauss(sigma));
+      end
+      "gauss_low": begin
+        value.i = 16'(ppl_tb_gauss(sigma_low));
+        value.q = 16'(ppl_tb_gauss(sigma_low));
+      end
+      "uniform": value = $urandom;
+      "dc": begin
+        value.i = 16'sd32767;
+        value.q = 16'sd32767;
+      end
+      "dc_negative": begin
+        value.i = -16'sd32768;
+        value.q = -16'sd32768;
+      end
+      "alternate": begin
+        value.i = n[0] ? -16'sd32768 : 16'sd32767;
+        value.q = n[0] ? 16'sd32767 : -16'sd32768;
+      end
+      "impulse_last":
+      if (n == size - 1) begin
+        value.i = 16'sd32767;
+        value.q = -16'sd32768;
+      end
+      "conjugate_pair": if (n == 0 || n == 64) value.q = 16'sd16384;
+      "conjugate_single": if (n == 0) value.q = 16'sd16384;
+      "zero": value = '0;
+      "q_min": begin
+        value.i = n[0] ? -16'sd32768 : 16'sd32767;
+        value.q = -16'sd32768;
+      end
+      "tone_max", "tone_sign": begin
+        real angle = 2.0 * 3.14159265358979323846 * real'((longint'(n) * tone_bin) % size) /
+            real'(size);
+        real re = $cos(angle);
+        real im = tone_inverse ? -$sin(angle) : $sin(angle);
+        if (stimulus == "tone_sign") begin
+          value.i = (re >= 0.0) ? 16'sd32767 : -16'sd32768;
+          value.q = (im >= 0.0) ? 16'sd32767 : -16'sd32768;
+        end else begin
+          value.i = 16'($rtoi(re * 32767.0 + ((re >= 0.0) ? 0.5 : -0.5)));
+          value.q = 16'($rtoi(im * 32767.0 + ((im >= 0.0) ? 0.5 : -0.5)));
+        end
+      end
+      "pair_max": begin
+        value.i = (n % 2 == 0) ? 16'sd32767 : -16'sd32768;
+        value.q = (n % 3 == 0) ? 16'sd32767 : -16'sd32768;
+      end
+      default: $fatal(1, "unknown stimulus %s", stimulus);
+    endcase
+    return value;
+  endfunction
+endclass
+
 class ppl_tb_job;
   ppl_desc_t desc;
   int unsigned number;

@@ -1,17 +1,99 @@
+typedef enum bit [1:0] {
+  FaultLoad,
+  FaultOutput,
+  FaultRecord,
+  FaultFetch
+} ppl_tb_target_e;
+
+typedef enum bit [1:0] {
+  ProfileIdeal,
+  ProfileBusy,
+  ProfilePerformance
+} ppl_tb_profile_e;
+
+// timing of the memory slave, drawn once per test phase
+class ppl_tb_mem_policy;
+  rand ppl_tb_profile_e profile;
+  rand bit [7:0] latency_min;
+  rand bit [7:0] latency_max;
+  rand bit [6:0] ar_ready_pct;
+  rand bit [6:0] aw_ready_pct;
+  rand bit [6:0] w_ready_pct;
+  rand bit [6:0] r_valid_pct;
+  rand bit [6:0] b_valid_pct;
+  rand bit [6:0] b_delay_min;
+  rand bit [6:0] b_delay_max;
+
+  constraint c_profiles {
+    profile == ProfileIdeal -> latency_min == 1 && latency_max == 1 && b_delay_max == 0;
+    profile == ProfileBusy ->
+    latency_min inside {[1 : 8]} &&
+        latency_max inside {[latency_min : latency_min + 60]} && b_delay_max <= 20;
+    profile == ProfilePerformance -> latency_min == 100 && latency_max == 100 && b_delay_max == 99;
+    profile == ProfilePerformance -> b_delay_min == 99;
+    profile != ProfilePerformance -> b_delay_min == 0;
+    profile != ProfileBusy -> ar_ready_pct == 100 && aw_ready_pct == 100 && w_ready_pct == 100;
+    profile != ProfileBusy -> r_valid_pct == 100 && b_valid_pct == 100;
+    profile == ProfileBusy -> ar_ready_pct inside {[20 : 100]} && aw_ready_pct inside {[20 : 100]};
+    profile == ProfileBusy -> w_ready_pct inside {[20 : 100]} && r_valid_pct inside {[20 : 100]};
+    profile == ProfileBusy -> b_valid_pct inside {[20 : 100]};
+  }
+  // soft for the solver path, as in the job item
+  constraint c_direct_solve {soft latency_max != 0;}
+endclass
+
+// One error response. A drawn fault picks its target, response and unit (input or output
+// sample, record slot or descriptor beat) from the job and rings it is aimed at.
 class ppl_tb_fault;
+  rand ppl_tb_target_e target;
+  rand logic [1:0] resp;
+  rand bit [15:0] unit;
+  rand int beat;
   bit on_write;
   longint unsigned low;
   longint unsigned high;
   int unsigned skip;
-  int beat = -1;
   int unsigned count = 1;
-  logic [1:0] resp = RespSlvErr;
   int unsigned fired;
 
-  function new(bit on_write, longint unsigned low, longint unsigned high);
+  ppl_tb_job job;
+  int unsigned points = 1;
+  longint unsigned dring_base;
+  longint unsigned cring_base;
+  int unsigned dring_slots = 1;
+  int unsigned cring_slots = 1;
+
+  constraint c_resp {resp inside {RespSlvErr, RespDecErr};}
+  constraint c_unit {
+    target inside {FaultLoad, FaultOutput} -> unit < points;
+    target == FaultRecord -> unit < cring_slots;
+    target == FaultFetch -> unit < 2 * dring_slots;
+  }
+  constraint c_whole_burst {beat == -1;}
+  constraint c_beat {beat inside {[-1 : 15]};}
+  // soft for the solver path, as in the job item
+  constraint c_direct_solve {soft unit != 16'hFFFF;}
+
+  function new(bit on_write = 0, longint unsigned low = 0, longint unsigned high = 0);
     this.on_write = on_write;
     this.low = low;
     this.high = high;
+    resp = RespSlvErr;
+    beat = -1;
+  endfunction
+
+  // the beat that carries the chosen sample, record or descriptor
+  function void post_randomize();
+    longint unsigned addr;
+    case (target)
+      FaultLoad: addr = job.src_sample_addr(unit);
+      FaultOutput: addr = job.dst_sample_addr(unit);
+      FaultRecord: addr = cring_base + 16 * longint'(unit);
+      default: addr = dring_base + 16 * longint'(unit);
+    endcase
+    on_write = target inside {FaultOutput, FaultRecord};
+    low = addr & ~longint'(15);
+    high = low + 16;
   endfunction
 
   function bit live();
@@ -35,8 +117,8 @@ endclass
 
 class ppl_tb_mem;
   virtual ppl_tb_if vif;
-  ppl_tb_rand rng;
   ppl_tb_scoreboard sb;
+  ppl_tb_mem_policy policy;
 
   // storage, and every write the master offered, failed or not
   bit [31:0] words[longint unsigned];
@@ -91,9 +173,10 @@ class ppl_tb_mem;
   int unsigned read_errors_sent;
   int unsigned write_errors_sent;
 
-  function new(virtual ppl_tb_if vif, ppl_tb_rand rng);
+  function new(virtual ppl_tb_if vif, longint unsigned seed);
     this.vif = vif;
-    this.rng = rng;
+    policy   = new();
+    policy.srandom(int'(seed));
     drive = '0;
     trace = $test$plusargs("TRACE");
   endfunction
@@ -136,29 +219,35 @@ class ppl_tb_mem;
     return writes.size() + responses.size();
   endfunction
 
-  function void set_performance();
-    latency_min  = 100;
-    latency_max  = 100;
-    ar_ready_pct = 100;
-    aw_ready_pct = 100;
-    w_ready_pct  = 100;
-    r_valid_pct  = 100;
-    b_valid_pct  = 100;
-    // the B of a burst comes 100 cycles after its last W beat, like a read's data
-    b_delay_min  = 99;
-    b_delay_max  = 99;
+  function void apply(ppl_tb_mem_policy drawn);
+    latency_min  = drawn.latency_min;
+    latency_max  = drawn.latency_max;
+    ar_ready_pct = drawn.ar_ready_pct;
+    aw_ready_pct = drawn.aw_ready_pct;
+    w_ready_pct  = drawn.w_ready_pct;
+    r_valid_pct  = drawn.r_valid_pct;
+    b_valid_pct  = drawn.b_valid_pct;
+    b_delay_min  = drawn.b_delay_min;
+    b_delay_max  = drawn.b_delay_max;
   endfunction
 
-  function void set_random(ppl_tb_rand knob);
-    latency_min  = knob.range(1, 8);
-    latency_max  = latency_min + knob.range(0, 60);
-    ar_ready_pct = knob.range(20, 100);
-    aw_ready_pct = knob.range(20, 100);
-    w_ready_pct  = knob.range(20, 100);
-    r_valid_pct  = knob.range(20, 100);
-    b_valid_pct  = knob.range(20, 100);
-    b_delay_min  = 0;
-    b_delay_max  = knob.range(0, 20);
+  function void draw(ppl_tb_profile_e wanted);
+    if (!policy.randomize() with {profile == wanted;}) begin
+      ppl_tb_log::error("randomize() found no memory timing");
+      $fatal(1, "randomize() found no memory timing");
+    end
+    apply(policy);
+  endfunction
+
+  // the B of a burst comes 100 cycles after its last W beat, like a read's data
+  function void set_performance();
+    draw(ProfilePerformance);
+  endfunction
+
+  // the knob is only a seed for the policy, so that a test's phases draw in its own order
+  function void set_random(ppl_tb_rand knob = null);
+    if (knob != null) policy.srandom(int'(knob.next()));
+    draw(ProfileBusy);
   endfunction
 
   function void add_fault(ppl_tb_fault fault);
@@ -290,7 +379,7 @@ class ppl_tb_mem;
       check_ax(req.ar, "AR");
       burst.addr = req.ar.addr;
       burst.len  = req.ar.len;
-      burst.due  = cycle + rng.range(latency_min, latency_max);
+      burst.due  = cycle + $urandom_range(latency_max, latency_min);
       for (int unsigned k = 0; k <= burst.len; k++) burst.resp.push_back(RespOkay);
       match_faults(burst, 0);
       reads.push_back(burst);
@@ -351,7 +440,7 @@ class ppl_tb_mem;
     while (writes.size() > 0 && writes[0].data.size() == writes[0].len + 1) begin
       ppl_tb_burst burst = writes.pop_front();
       store(burst);
-      burst.due = cycle + rng.range(b_delay_min, b_delay_max) + 1;
+      burst.due = cycle + $urandom_range(b_delay_max, b_delay_min) + 1;
       responses.push_back(burst);
     end
 
@@ -420,13 +509,13 @@ class ppl_tb_mem;
   endfunction
 
   function void drive_next(longint unsigned cycle);
-    drive.ar_ready = rng.chance(ar_ready_pct);
-    drive.aw_ready = rng.chance(aw_ready_pct);
-    drive.w_ready  = rng.chance(w_ready_pct);
+    drive.ar_ready = ppl_tb_chance(ar_ready_pct);
+    drive.aw_ready = ppl_tb_chance(aw_ready_pct);
+    drive.w_ready  = ppl_tb_chance(w_ready_pct);
 
     if (!r_held) begin
       drive.r_valid = 0;
-      if (reads.size() > 0 && cycle + 1 >= reads[0].due && rng.chance(r_valid_pct)) begin
+      if (reads.size() > 0 && cycle + 1 >= reads[0].due && ppl_tb_chance(r_valid_pct)) begin
         ppl_tb_burst burst = reads[0];
         longint unsigned addr = burst.beat_addr(burst.beat);
         for (int lane = 0; lane < 4; lane++) drive.r.data[32*lane+:32] = read_word(addr + 4 * lane);
@@ -440,7 +529,7 @@ class ppl_tb_mem;
 
     if (!b_held) begin
       drive.b_valid = 0;
-      if (responses.size() > 0 && cycle + 1 >= responses[0].due && rng.chance(b_valid_pct)) begin
+      if (responses.size() > 0 && cycle + 1 >= responses[0].due && ppl_tb_chance(b_valid_pct)) begin
         drive.b.id = 0;
         drive.b.resp = responses[0].resp[0];
         drive.b_valid = 1;

@@ -12,11 +12,14 @@ package ppl_tb_pkg;
   typedef class ppl_tb_scoreboard;
 
   `include "ppl_tb_util.svh"
+
+  // The register driver comes ahead of the first randomize() call, which otherwise hides
+  // std::mailbox from Verilator.
+  `include "ppl_tb_lite.svh"
   `include "ppl_tb_job.svh"
   `include "ppl_tb_predict.svh"
   `include "ppl_tb_mem.svh"
   `include "ppl_tb_scoreboard.svh"
-  `include "ppl_tb_lite.svh"
   `include "ppl_tb_sw.svh"
   `include "ppl_tb_gen.svh"
   `include "ppl_tb_env.svh"

@@ -17,7 +17,7 @@ class ppl_tb_log;
   endfunction
 endclass
 
-// splitmix64, so every run depends on +SEED alone and not on process order
+// splitmix64, for the register driver and the tests' own choices
 class ppl_tb_rand;
   longint unsigned state;
 
@@ -46,19 +46,37 @@ class ppl_tb_rand;
   function bit chance(int unsigned percent);
     return (next() % 100) < percent;
   endfunction
+endclass
 
-  function real uniform();
-    return real'(next() >> 11) / 9007199254740992.0;
+// Irwin-Hall sum of twelve uniforms, clipped to 16 bits
+function automatic int ppl_tb_gauss(real sigma);
+  real sum = -6.0;
+  int  value;
+  for (int k = 0; k < 12; k++) sum += real'($urandom) / 4294967296.0;
+  value = $rtoi(sum * sigma + ((sum >= 0.0) ? 0.5 : -0.5));
+  if (value > 32767) value = 32767;
+  if (value < -32768) value = -32768;
+  return value;
+endfunction
+
+function automatic bit ppl_tb_chance(int unsigned percent);
+  return $urandom_range(99) < percent;
+endfunction
+
+class ppl_tb_alloc;
+  longint unsigned next;
+  longint unsigned limit;
+
+  function new(longint unsigned base, longint unsigned limit);
+    this.next  = base;
+    this.limit = limit;
   endfunction
 
-  // Irwin-Hall sum of twelve uniforms, clipped to 16 bits
-  function int gauss(real sigma);
-    real sum = -6.0;
-    int  value;
-    for (int k = 0; k < 12; k++) sum += uniform();
-    value = $rtoi(sum * sigma + ((sum >= 0.0) ? 0.5 : -0.5));
-    if (value > 32767) value = 32767;
-    if (value < -32768) value = -32768;
-    return value;
+  // every block starts in a fresh 4 KB page, at the given byte offset
+  function longint unsigned take(longint unsigned bytes, longint unsigned offset);
+    longint unsigned addr = next + offset;
+    next = ((addr + bytes + 64 + 4095) >> 12) << 12;
+    if (next > limit) $fatal(1, "job buffers run past 0x%010h", limit);
+    return addr;
   endfunction
 endclass

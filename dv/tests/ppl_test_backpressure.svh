@@ -4,37 +4,14 @@ class ppl_test_backpressure extends ppl_tb_test;
   endfunction
 
   // one error response somewhere in the phase, for the scoreboard to account for
-  function void inject(ppl_tb_rand knob, ppl_tb_job jobs[$]);
-    ppl_tb_job job = jobs[knob.range(0, jobs.size()-1)];
-    longint unsigned addr;
-    ppl_tb_fault fault;
-    case (knob.range(
-        0, 3
-    ))
-      0: begin
-        addr  = job.src_sample_addr(knob.range(0, job.span_size() - 1)) & ~longint'(15);
-        fault = new(0, addr, addr + 16);
-      end
-      1: begin
-        addr  = job.dst_low() + 16 * knob.range(0, job.out_beats() - 1);
-        fault = new(1, addr, addr + 16);
-      end
-      2: begin
-        addr  = env.cring_base + 16 * knob.range(0, (1 << env.sw.cring_log2) - 1);
-        fault = new(1, addr, addr + 16);
-      end
-      default: begin
-        addr  = env.dring_base + 32 * knob.range(0, (1 << env.sw.dring_log2) - 1);
-        fault = new(0, addr, addr + 32);
-      end
-    endcase
-    fault.resp = knob.chance(50) ? RespSlvErr : RespDecErr;
+  function void inject(ppl_tb_job jobs[$]);
+    ppl_tb_fault fault = env.fault_on(jobs[$urandom_range(jobs.size()-1)]);
+    if (!fault.randomize()) ppl_tb_log::error("randomize() found no fault");
     env.mem.add_fault(fault);
   endfunction
 
   task body();
-    ppl_tb_rand knob = env.rng.spawn();
-    string size_rejections[3] = '{"size_p2_one", "size_3456", "size_p2_13"};
+    ppl_tb_rand  knob = env.rng.spawn();
     int unsigned precoding_total = 0;
     for (int unsigned phase = 0; phase < 40; phase++) begin
       ppl_tb_job jobs[$];
@@ -51,15 +28,13 @@ class ppl_test_backpressure extends ppl_tb_test;
       env.sw.consume_gap = knob.chance(20) ? knob.range(1, 200) : 0;
       env.gen.precoding_pct = 25 * knob.range(0, 4);
       for (int unsigned k = 0; k < count; k++) begin
-        if (knob.chance(10))
-          jobs.push_back(env.gen.rejected(
-                         knob.chance(50) ? "mode" : size_rejections[knob.range(0, 2)]));
+        if (knob.chance(10)) jobs.push_back(env.gen.random_rejected());
         else if (knob.chance(20)) jobs.push_back(env.gen.random_legal());
         else jobs.push_back(env.gen.small_legal());
         if (jobs[$].checks() == ErrNone && jobs[$].precoding()) precoding++;
       end
       precoding_total += precoding;
-      if (knob.chance(30)) inject(knob, jobs);
+      if (knob.chance(30)) inject(jobs);
       env.sw.run_jobs(jobs, knob.range(1, 8));
       $display(
           "backpressure: phase %0d, %0d jobs (%0d precoding), rings %0d/%0d, latency %0d..%0d, ready %0d/%0d/%0d, valid %0d/%0d",

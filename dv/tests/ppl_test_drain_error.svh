@@ -3,21 +3,33 @@ class ppl_test_drain_error extends ppl_tb_test;
     super.new("drain_error", env);
   endfunction
 
+  // error on the beat of one output sample, whose burst may carry a single sample
+  function ppl_tb_fault output_fault(ppl_tb_job job, logic [1:0] code);
+    ppl_tb_fault fault = env.fault_on(job);
+    if (!fault.randomize() with {
+          target == FaultOutput;
+          resp == code;
+        })
+      ppl_tb_log::error("randomize() found no output fault");
+    env.mem.add_fault(fault);
+    return fault;
+  endfunction
+
   task body();
     ppl_tb_job jobs[$];
     env.setup_rings(4, 4);
     env.sw.enable();
 
     for (int unsigned round = 0; round < 20; round++) begin
-      ppl_tb_job victim = env.gen.legal_size(env.gen.random_size(), round[0], "gauss");
-      longint unsigned beat = victim.dst_low() + 16 * env.rng.range(0, victim.out_beats() - 1);
-      ppl_tb_fault fault = new(1, beat, (round % 4 == 3) ? victim.dst_high() : beat + 16);
+      ppl_tb_job   victim = env.gen.random_legal();
+      ppl_tb_fault fault = output_fault(victim, (round % 2 == 1) ? RespDecErr : RespSlvErr);
 
       // every fourth round two bursts fail, and from round four on the bus is busy
       if (round >= 4) env.mem.set_random(env.rng);
-      fault.count = (round % 4 == 3) ? 2 : 1;
-      fault.resp  = (round % 2 == 1) ? RespDecErr : RespSlvErr;
-      env.mem.add_fault(fault);
+      if (round % 4 == 3) begin
+        fault.high  = victim.dst_high();
+        fault.count = 2;
+      end
       jobs.delete();
       jobs.push_back(env.gen.small_legal());
       jobs.push_back(victim);
@@ -31,24 +43,22 @@ class ppl_test_drain_error extends ppl_tb_test;
 
     // strided outputs, where a failed burst may carry a single sample
     for (int unsigned round = 0; round < 8; round++) begin
-      ppl_tb_job victim = env.gen.legal_size(
-          env.gen.random_size(
-              1024
-          ),
-          round[0],
-          "gauss",
-          0,
-          env.gen.random_stride(),
-          (round < 4) ? env.rng.range(
-              2, 4
-          ) : env.rng.range(
-              5, 65535)
-      );
-      int unsigned sample = env.rng.range(0, victim.span_size() - 1);
-      longint unsigned beat = victim.dst_sample_addr(sample) & ~longint'(15);
-      ppl_tb_fault fault = new(1, beat, beat + 16);
-      fault.resp = round[1] ? RespDecErr : RespSlvErr;
-      env.mem.add_fault(fault);
+      int unsigned input_stride = env.gen.random_stride();
+      ppl_tb_job   victim;
+      ppl_tb_fault fault;
+      env.gen.start("gauss");
+      env.gen.item.vary_strides();
+      env.gen.limit_size(1024);
+      if (!env.gen.item.randomize() with {
+            `PPL_TB_POINTS <= 1024;
+            inverse == round[0];
+            src_stride == input_stride;
+            round < 4 -> dst_stride inside {[2 : 4]};
+            round >= 4 -> dst_stride >= 5;
+          })
+        env.gen.draw_failed("strided victim");
+      victim = env.gen.finish();
+      fault  = output_fault(victim, round[1] ? RespDecErr : RespSlvErr);
       jobs.delete();
       jobs.push_back(victim);
       jobs.push_back(env.gen.strided(env.gen.random_size(512), round[2]));

@@ -5,13 +5,59 @@ class ppl_test_fence extends ppl_tb_test;
 
   // a fenced job whose input is the output of the job before it
   function ppl_tb_job reader_of(ppl_tb_job writer, ppl_tb_size_t size);
-    ppl_tb_job job = env.gen.legal_size(
-        size, env.rng.chance(50), "gauss", 0, writer.desc.dst_stride, env.gen.random_stride()
-    );
+    int unsigned input_stride = writer.desc.dst_stride;
+    int unsigned output_stride = env.gen.random_stride();
+    ppl_tb_job   job;
+    env.gen.start("zero");
+    env.gen.item.c_size_weight.constraint_mode(0);
+    env.gen.item.vary_strides();
+    env.gen.item.c_unfenced.constraint_mode(0);
+    if (!env.gen.item.randomize() with {
+          p2 == size.p2;
+          p3 == size.p3;
+          p5 == size.p5;
+          src_stride == input_stride;
+          dst_stride == output_stride;
+          fence == 1;
+        })
+      env.gen.draw_failed("fenced reader");
+    job = env.gen.finish();
     job.desc.src_addr = writer.desc.dst_addr;
-    job.desc.fence = 1;
     job.stimulus = "output of the job before";
     return job;
+  endfunction
+
+  // a fenced job of any size, rejected for a zero input stride if asked
+  function ppl_tb_job fenced(bit rejected);
+    env.gen.start("gauss");
+    env.gen.item.c_unfenced.constraint_mode(0);
+    env.gen.item.allow_rejection();
+    if (!env.gen.item.randomize() with {
+          fence == 1;
+          inverse == 1;
+          rejected -> first == CheckStride && src_stride == 0 && dst_stride == 1;
+          !rejected -> first == CheckNone;
+        })
+      env.gen.draw_failed("fenced job");
+    return env.gen.finish();
+  endfunction
+
+  // one job of a mixed stream, fenced about a third of the time
+  function ppl_tb_job mixed(bit strided);
+    env.gen.start("gauss");
+    env.gen.item.c_unfenced.constraint_mode(0);
+    if (strided) begin
+      env.gen.item.vary_strides();
+      env.gen.item.c_stride_weight.constraint_mode(1);
+    end
+    if (!env.gen.item.randomize() with {
+          fence dist {
+            0 := 65,
+            1 := 35
+          };
+        })
+      env.gen.draw_failed("job of the mixed stream");
+    return env.gen.finish();
   endfunction
 
   task body();
@@ -38,17 +84,15 @@ class ppl_test_fence extends ppl_tb_test;
     // fenced jobs behind failed ones, including a LOAD failure
     env.mem.set_random(env.rng);
     for (int unsigned round = 0; round < 3; round++) begin
-      longint unsigned addr;
       jobs.delete();
       jobs.push_back(env.gen.rejected("mode"));
       jobs.push_back(env.gen.legal(12, 0, "gauss"));
-      addr  = jobs[1].src_low() + 16 * env.rng.range(0, jobs[1].in_beats() - 1);
-      fault = new(0, addr, addr + 16);
+      fault = env.fault_on(jobs[1]);
+      if (!fault.randomize() with {target == FaultLoad;})
+        ppl_tb_log::error("randomize() found no load fault");
       env.mem.add_fault(fault);
       jobs.push_back(env.gen.rejected("stride_dst"));
-      jobs.push_back(env.gen.legal_size(env.gen.random_size(), 1, "gauss"));
-      jobs[3].desc.fence = 1;
-      if (round == 2) jobs[3].desc.src_stride = 0;
+      jobs.push_back(fenced(round == 2));
       jobs.push_back(env.gen.small_legal());
       env.sw.run_jobs(jobs);
       fail_if(jobs[1].final_error() != ErrLoad, "load fault of the job before the fence missed");
@@ -58,11 +102,7 @@ class ppl_test_fence extends ppl_tb_test;
 
     // random fences in a stream of mixed jobs
     jobs.delete();
-    for (int unsigned k = 0; k < 24; k++) begin
-      jobs.push_back(env.rng.chance(30) ? env.gen.strided(env.gen.random_size(), k[0]
-                     ) : env.gen.random_legal());
-      jobs[k].desc.fence = env.rng.chance(35);
-    end
+    for (int unsigned k = 0; k < 24; k++) jobs.push_back(mixed(env.rng.chance(30)));
     env.sw.run_jobs(jobs, env.rng.range(2, 8));
     expect_success(jobs);
 
@@ -77,8 +117,17 @@ class ppl_test_fence extends ppl_tb_test;
     env.sw.run_jobs(probe);
     plain_delay = probe[0].first_ar_cycle - env.sw.kick_cycle;
     probe.delete();
-    probe.push_back(env.gen.legal(9, 0, "gauss"));
-    probe[0].desc.fence = 1;
+    env.gen.start("gauss");
+    env.gen.item.c_size_weight.constraint_mode(0);
+    env.gen.item.c_unfenced.constraint_mode(0);
+    if (!env.gen.item.randomize() with {
+          p2 == 9;
+          p3 == 0;
+          inverse == 0;
+          fence == 1;
+        })
+      env.gen.draw_failed("fenced probe");
+    probe.push_back(env.gen.finish());
     env.sw.wait_idle();
     env.sw.run_jobs(probe);
     fenced_delay = probe[0].first_ar_cycle - env.sw.kick_cycle;

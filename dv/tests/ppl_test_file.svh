@@ -32,11 +32,8 @@ class ppl_test_file extends ppl_tb_test;
       int q;
       ppl_tb_job job;
       if ($fscanf(in_file, " job %d %d %d %d", p2, p3, p5, inverse) != 4) break;
-      job = env.gen.legal(p2, inverse != 0, "zero", 8 * MaxN);
-      job.desc.p3 = 3'(p3);
-      job.desc.p5 = 2'(p5);
+      job = env.gen.legal_size(ppl_tb_sizes::make(p2, p3, p5), inverse != 0, "zero", 8 * MaxN);
       job.stimulus = "file";
-      env.gen.prepare_output(job);
       for (int unsigned n = 0; n < job.full_size(); n++) begin
         ppl_sample_t sample;
         if ($fscanf(in_file, " %d %d", i, q) != 2) begin

@@ -3,28 +3,35 @@ class ppl_test_modes extends ppl_tb_test;
     super.new("modes", env);
   endfunction
 
+  // small shifts on large inputs make every conversion stage clamp
   function ppl_tb_job fixed_job(ppl_tb_size_t size, bit overflow);
     string stimuli[3] = '{"gauss", "uniform", "dc"};
-    ppl_tb_job job = env.gen.legal_size(size, env.rng.chance(50), stimuli[env.rng.range(0, 2)]);
-    env.gen.fixed_schedule(job);
-
-    // small shifts on large inputs make every conversion stage clamp
-    if (overflow) begin
-      for (int p = 0; p < job.num_passes(); p++)
-      job.desc.schedule[3*p+:3] = 3'(env.rng.range(0, 1));
-      job.desc.schedule[27:24] = 4'(env.rng.range(0, 2));
-      env.gen.fill(job, "uniform");
-    end
-    return job;
+    env.gen.start(overflow ? "uniform" : stimuli[env.rng.range(0, 2)]);
+    env.gen.item.c_size_weight.constraint_mode(0);
+    env.gen.item.c_dynamic.constraint_mode(0);
+    if (!env.gen.item.randomize() with {
+          p2 == size.p2;
+          p3 == size.p3;
+          p5 == size.p5;
+          mode == ModeFixed;
+          overflow -> (pass_shift & 24'hDB_6DB6) == 0 && out_shift <= 2;
+        })
+      env.gen.draw_failed("fixed-mode job");
+    return env.gen.finish();
   endfunction
 
   function ppl_tb_job unscaled_job(ppl_tb_size_t size, bit full_scale);
-    ppl_tb_job job = env.gen.legal_size(
-        size, env.rng.chance(50), full_scale ? "uniform" : "gauss_low"
-    );
-    job.desc.mode = ModeUnscaled;
-    if (env.rng.chance(50)) job.desc.schedule = 28'(env.rng.next());
-    return job;
+    env.gen.start(full_scale ? "uniform" : "gauss_low");
+    env.gen.item.c_size_weight.constraint_mode(0);
+    env.gen.item.c_dynamic.constraint_mode(0);
+    if (!env.gen.item.randomize() with {
+          p2 == size.p2;
+          p3 == size.p3;
+          p5 == size.p5;
+          mode == ModeUnscaled;
+        })
+      env.gen.draw_failed("unscaled job");
+    return env.gen.finish();
   endfunction
 
   task body();

@@ -92,7 +92,6 @@ class ppl_test_perf extends ppl_tb_test;
     ppl_tb_job jobs[$];
     longint unsigned start;
     longint unsigned cycles;
-    ppl_tb_size_t mix_sizes[4];
 
     env.mem.set_performance();
     env.lite.max_delay = 0;
@@ -139,15 +138,7 @@ class ppl_test_perf extends ppl_tb_test;
 
     // mixed sizes and directions, for information
     jobs.delete();
-    mix_sizes = '{
-        ppl_tb_sizes::make(2, 1),
-        ppl_tb_sizes::make(3, 1),
-        ppl_tb_sizes::make(2, 2),
-        ppl_tb_sizes::make(4, 1)
-    };
-    for (int unsigned k = 0; k < StreamJobs; k++)
-      jobs.push_back(env.gen.legal_size(
-                     mix_sizes[env.gen.rng.range(0, 3)], env.gen.rng.chance(50), "gauss"));
+    for (int unsigned k = 0; k < StreamJobs; k++) jobs.push_back(env.gen.banded(BandSmall));
     stream(jobs, start);
     rate("mix", jobs, start, 0);
 

@@ -10,11 +10,29 @@ class ppl_test_read_error extends ppl_tb_test;
           "%s: ended with code %0d, test wanted %0d", job.describe(), job.final_error(), code));
   endtask
 
-  // error on the beat that carries one given input sample
-  function ppl_tb_fault load_fault(ppl_tb_job job, int unsigned sample);
-    longint unsigned beat = job.src_sample_addr(sample) & ~longint'(15);
-    ppl_tb_fault fault = new(0, beat, beat + 16);
-    fault.resp = env.rng.chance(50) ? RespDecErr : RespSlvErr;
+  // error on the beat that carries the first, the last or a random input sample
+  function ppl_tb_fault load_fault(ppl_tb_job job, int unsigned which);
+    ppl_tb_fault fault = env.fault_on(job);
+    if (!fault.randomize() with {
+          target == FaultLoad;
+          which == 0 -> unit == 0;
+          which == 1 -> unit == points - 1;
+        })
+      ppl_tb_log::error("randomize() found no load fault");
+    env.mem.add_fault(fault);
+    return fault;
+  endfunction
+
+  // error on one beat of one descriptor in the ring
+  function ppl_tb_fault fetch_fault(int unsigned slot, int unsigned round);
+    ppl_tb_fault fault = env.fault_on(null);
+    if (!fault.randomize() with {
+          target == FaultFetch;
+          unit >> 1 == slot;
+          unit[0] == (round == 1);
+          resp == ((round == 2) ? RespDecErr : RespSlvErr);
+        })
+      ppl_tb_log::error("randomize() found no descriptor fault");
     env.mem.add_fault(fault);
     return fault;
   endfunction
@@ -28,10 +46,17 @@ class ppl_test_read_error extends ppl_tb_test;
 
     // R error in mid-load, then an illegal job and a legal one
     for (int unsigned round = 0; round < 2; round++) begin
-      big = env.gen.legal(12, round[0], "gauss");
-      fault = new(0, big.src_low() + 4 * 2048, big.src_high());
-      fault.beat = env.rng.range(0, 15);
-      fault.resp = round[0] ? RespDecErr : RespSlvErr;
+      big   = env.gen.legal(12, round[0], "gauss");
+      fault = env.fault_on(big);
+      fault.c_whole_burst.constraint_mode(0);
+      if (!fault.randomize() with {
+            target == FaultLoad;
+            unit == 2048;
+            beat >= 0;
+            resp == (round[0] ? RespDecErr : RespSlvErr);
+          })
+        ppl_tb_log::error("randomize() found no mid-load fault");
+      fault.high = big.src_high();
       env.mem.add_fault(fault);
       jobs.delete();
       jobs.push_back(big);
@@ -48,14 +73,10 @@ class ppl_test_read_error extends ppl_tb_test;
 
     // R error on one beat of one descriptor in a fetch burst
     for (int unsigned round = 0; round < 4; round++) begin
-      longint unsigned slot_addr;
       jobs.delete();
       for (int unsigned k = 0; k < 5; k++) jobs.push_back(env.gen.small_legal());
-      slot_addr = env.dring_base + 32 * longint'((env.sw.prod + 2) % env.sw.ring_size());
-      if (round == 3) fault = new(0, slot_addr, slot_addr + 32);
-      else fault = new(0, slot_addr + 16 * (round % 2), slot_addr + 16 * (round % 2) + 16);
-      fault.resp = (round == 2) ? RespDecErr : RespSlvErr;
-      env.mem.add_fault(fault);
+      fault = fetch_fault((env.sw.prod + 2) % env.sw.ring_size(), round);
+      if (round == 3) fault.high += 16;
       env.sw.run_jobs(jobs);
       fail_if(fault.fired != 1, "descriptor fault never fired");
       foreach (jobs[k]) expect_code(jobs[k], (k == 2) ? ErrFetch : ErrNone);
@@ -63,17 +84,20 @@ class ppl_test_read_error extends ppl_tb_test;
 
     // strided loads, failing on the first, the last or a random sample
     for (int unsigned round = 0; round < 9; round++) begin
-      int unsigned stride = (round < 3) ? env.rng.range(
-          2, 4
-      ) : (round < 6) ? env.rng.range(
-          5, 300
-      ) : 65535;
-      ppl_tb_job victim = env.gen.legal_size(
-          env.gen.random_size(), round[0], "gauss", 0, stride, env.gen.random_stride()
-      );
-      int unsigned last = victim.span_size() - 1;
-      fault = load_fault(victim,
-                         (round % 3 == 0) ? 0 : (round % 3 == 1) ? last : env.rng.range(0, last));
+      int unsigned output_stride = env.gen.random_stride();
+      ppl_tb_job   victim;
+      env.gen.start("gauss");
+      env.gen.item.vary_strides();
+      if (!env.gen.item.randomize() with {
+            inverse == round[0];
+            round < 3 -> src_stride inside {[2 : 4]};
+            round >= 3 && round < 6 -> src_stride inside {[5 : 300]};
+            round >= 6 -> src_stride == 65535;
+            dst_stride == output_stride;
+          })
+        env.gen.draw_failed("strided victim");
+      victim = env.gen.finish();
+      fault  = load_fault(victim, round % 3);
       jobs.delete();
       jobs.push_back(env.gen.strided(env.gen.random_size(1024), 0));
       jobs.push_back(victim);
@@ -90,16 +114,8 @@ class ppl_test_read_error extends ppl_tb_test;
       env.mem.set_random(env.rng);
       jobs.delete();
       for (int unsigned k = 0; k < 5; k++) jobs.push_back(env.gen.random_legal());
-      case (round % 3)
-        0: faults.push_back(load_fault(jobs[victim], 0));
-        1: faults.push_back(load_fault(jobs[victim], jobs[victim].full_size() - 1));
-        default: begin
-          faults.push_back(load_fault(jobs[victim], env.rng.range(0, jobs[victim].full_size() - 1)
-                           ));
-          faults.push_back(load_fault(jobs[victim], env.rng.range(0, jobs[victim].full_size() - 1)
-                           ));
-        end
-      endcase
+      faults.push_back(load_fault(jobs[victim], round % 3));
+      if (round % 3 == 2) faults.push_back(load_fault(jobs[victim], 2));
       env.sw.run_jobs(jobs, env.rng.range(1, 5));
       fail_if(faults[0].fired + faults[$].fired == 0, "load fault never fired");
       foreach (jobs[k]) expect_code(jobs[k], (k == victim) ? ErrLoad : ErrNone);

@@ -3,10 +3,17 @@ class ppl_test_record_error extends ppl_tb_test;
     super.new("record_error", env);
   endfunction
 
-  function ppl_tb_fault slot_fault(int unsigned first_slot, int unsigned slots, int unsigned count);
-    ppl_tb_fault fault = new(
-        1, env.cring_base + 16 * first_slot, env.cring_base + 16 * (first_slot + slots)
-    );
+  // errors on the record writes to a run of slots
+  function ppl_tb_fault slot_fault(int unsigned first_slot, int unsigned slots, int unsigned count,
+                                   logic [1:0] code = RespSlvErr);
+    ppl_tb_fault fault = env.fault_on(null);
+    if (!fault.randomize() with {
+          target == FaultRecord;
+          unit == first_slot;
+          resp == code;
+        })
+      ppl_tb_log::error("randomize() found no record fault");
+    fault.high  = fault.low + 16 * slots;
     fault.count = count;
     env.mem.add_fault(fault);
     return fault;
@@ -14,7 +21,16 @@ class ppl_test_record_error extends ppl_tb_test;
 
   task run_small(int unsigned count);
     ppl_tb_job jobs[$];
-    for (int unsigned k = 0; k < count; k++) jobs.push_back(env.gen.legal(7, env.rng.chance(50)));
+    for (int unsigned k = 0; k < count; k++) begin
+      env.gen.start("gauss");
+      env.gen.item.c_size_weight.constraint_mode(0);
+      if (!env.gen.item.randomize() with {
+            p2 == 7;
+            p3 == 0;
+          })
+        env.gen.draw_failed("128-point job");
+      jobs.push_back(env.gen.finish());
+    end
     env.sw.run_jobs(jobs, 3);
   endtask
 
@@ -59,9 +75,8 @@ class ppl_test_record_error extends ppl_tb_test;
     env.lite.write_ok(RegIrqStatus, 3);
     env.sw.enable(1, 1);
     env.sw.find = FindByIrq;
-    fault = slot_fault(0, 4, 3);
+    fault = slot_fault(0, 4, 3, RespDecErr);
     fault.skip = 2;
-    fault.resp = RespDecErr;
     run_small(14);
     fail_if(fault.fired != 3, "record faults never fired");
     fail_if(env.sw.records_failed != 6, $sformatf("%0d failed records found", env.sw.records_failed

@@ -124,7 +124,14 @@ class ppl_test_reset extends ppl_tb_test;
     env.setup_rings(5, 5);
     env.sw.enable();
     for (int unsigned k = 0; k < 20; k++) begin
-      jobs.push_back(env.gen.legal(env.rng.range(9, 12), env.rng.chance(50)));
+      env.gen.start("gauss");
+      env.gen.item.c_size_weight.constraint_mode(0);
+      if (!env.gen.item.randomize() with {
+            p2 >= 9;
+            p3 == 0;
+          })
+        env.gen.draw_failed("FFT of 512 points or more");
+      jobs.push_back(env.gen.finish());
       env.sw.post(jobs[k]);
       if (k == 3) env.sw.kick();
     end
