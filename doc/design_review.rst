@@ -101,4 +101,4 @@ The plan was reviewed before design work began by reviewers who had only the req
      - A fenced job waits until the completion stage's oldest owed record has its own sequence number. If a write to ``DRING_SIZE`` cleared the sequence counter while the completion stage kept its count, a fenced job after the resize would wait forever.
      - high
      - Only reset clears the sequence counter and the completion stage's count, so both stay equal across ring resizes.
-     - Checked by reading the queue and completion RTL. No test resizes the ring between fenced jobs yet.
+     - ``ring_resize`` runs fenced jobs after resizes of both rings, of each ring alone and after ``DRING_SIZE`` is rewritten with an unchanged size.

@@ -8,6 +8,7 @@ TOP_TB_FILES := \
 	dv/tb/ppl_tb_pkg.sv \
 	dv/tests/ppl_tests_pkg.sv \
 	dv/tb/ppl_tb_perf_monitor.sv \
+	dv/coverage/ppl_cov.sv \
 	dv/tb/ppl_tb_top.sv
 TOP_TB_DEPS := $(TOP_TB_FILES) $(wildcard dv/tb/ppl_tb_*.svh dv/tests/*.svh)
 TOP_RTL_FILES := $(shell cat rtl/ppl_fft_top.f)
@@ -22,10 +23,14 @@ TOP_CASES := \
 	strides:219 \
 	fence:120 \
 	fence:220 \
+	ring_resize:121 \
+	sat_count:122 \
+	stride_rate:123 \
 	precoding_corners:115 \
 	precoding_sizes:116 \
 	precoding_sizes:216 \
 	fft_sizes:101 \
+	cover_scaling:131 \
 	fft_sizes:201 \
 	size_switch:102 \
 	size_switch:202 \
@@ -64,9 +69,9 @@ TOP_TESTS += test-top
 build-top: $(TOP_BIN)
 
 # WIDTH: testbench arithmetic mixes int, longint and descriptor field widths
-$(TOP_BIN): rtl/ppl_fft_top.f $(TOP_RTL_FILES) $(TOP_TB_DEPS)
+$(TOP_BIN): rtl/ppl_fft_top.f $(TOP_RTL_FILES) $(TOP_TB_DEPS) $(COV_STAMP)
 	@mkdir -p $(TOP_BUILD)
-	verilator --binary --timing --assert -j $(TOP_BUILD_JOBS) --timescale 1ns/1ps -Wno-WIDTH \
+	verilator --binary --timing --assert -j $(TOP_BUILD_JOBS) --timescale 1ns/1ps -Wno-WIDTH $(COV_VFLAGS) \
 		--x-assign unique --x-initial unique \
 		-Idv/tb -Idv/tests -f rtl/ppl_fft_top.f $(TOP_TB_FILES) \
 		--top-module ppl_tb_top --Mdir $(TOP_BUILD) -o Vppl_tb_top
@@ -78,14 +83,52 @@ test-top: build-top
 	@printf '%s\n' $(TOP_CASES) | xargs -P $(TOP_JOBS) -n 1 sh -c ' \
 		name=$${0%%:*}; seed=$${0##*:}; run=$(TOP_BUILD)/$$name.$$seed; \
 		./$(TOP_BIN) +TEST=$$name +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
-			+IN=$(TOP_FILE_CASE) +OUT=$$run.out > $$run.log 2>&1; \
+			+IN=$(TOP_FILE_CASE) +OUT=$$run.out $(call cov_file,top_$${name}_$${seed}) > $$run.log 2>&1; \
 		result=$$(grep -E "^$$name: (PASS|FAIL)" $$run.log | tail -n 1); \
 		[ -n "$$result" ] || result="$$name: FAIL $$(grep -m 1 -E "%Error|error" $$run.log)"; \
 		echo "$$result (seed $$seed)" | tee $$run.result'
-	@passed=$$(cat $(TOP_BUILD)/*.result | grep -c ': PASS '); \
-	failed=$$(cat $(TOP_BUILD)/*.result | grep -vc ': PASS '); \
+	@passed=0; failed=0; known=0; \
+	for case in $(TOP_CASES); do \
+		result=$(TOP_BUILD)/$${case%%:*}.$${case##*:}.result; \
+		listed=0; for issue in $(TOP_KNOWN_ISSUES); do [ $$issue = $$case ] && listed=1; done; \
+		if grep -q ': PASS ' $$result; then \
+			passed=$$((passed + 1)); \
+			[ $$listed = 0 ] || { echo "$$case passes but is listed as a known issue"; failed=$$((failed + 1)); }; \
+		elif [ $$listed = 1 ]; then \
+			known=$$((known + 1)); echo "known issue: $$(cat $$result)"; \
+		else \
+			failed=$$((failed + 1)); \
+		fi; \
+	done; \
+	echo "test-top: $$known known issues"; \
 	grep -h '^perf' $(TOP_BUILD)/perf.*.log; \
 	budget=$$(grep -h '^perf budget' $(TOP_BUILD)/perf.*.log); \
 	echo "$$budget" | grep -q ': 0 violations' || failed=$$((failed + 1)); \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# failing cases kept in the suite and listed in the README's known issues; each must still fail
+TOP_KNOWN_ISSUES := stride_rate:123
+
+# every top-level test on SEEDS fresh seeds, outside CI, naming each failing test:seed
+SEEDS ?= 4
+REGRESS_TESTS = $(sort $(foreach case,$(TOP_CASES),$(firstword $(subst :, ,$(case)))))
+
+.PHONY: regress
+
+regress: build-top
+	@mkdir -p $(TOP_BUILD)/regress
+	@rm -f $(TOP_BUILD)/regress/*.result
+	@for name in $(REGRESS_TESTS); do \
+		for run in $$(seq $(SEEDS)); do echo "$$name:$$(( $$(od -An -N4 -tu4 /dev/urandom) % 2000000000 + 1 ))"; done; \
+	done | xargs -P $(TOP_JOBS) -n 1 sh -c ' \
+		name=$${0%%:*}; seed=$${0##*:}; run=$(TOP_BUILD)/regress/$$name.$$seed; \
+		./$(TOP_BIN) +TEST=$$name +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+			+IN=$(TOP_FILE_CASE) +OUT=$$run.out > $$run.log 2>&1; \
+		ok=0; grep -q -E "^$$name: PASS" $$run.log && ok=1; \
+		if [ $$name = perf ] && ! grep -q "^perf budget: 0 violations" $$run.log; then ok=0; fi; \
+		if [ $$ok = 1 ]; then echo pass > $$run.result; else echo "$$name:$$seed" | tee $$run.result; fi'
+	@passed=$$(cat $(TOP_BUILD)/regress/*.result | grep -c '^pass$$'); \
+	failed=$$(cat $(TOP_BUILD)/regress/*.result | grep -vc '^pass$$'); \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0

@@ -3,6 +3,7 @@ package ppl_tests_pkg;
   import ppl_tb_pkg::*;
 
   `include "ppl_test_fft_sizes.svh"
+  `include "ppl_test_cover_scaling.svh"
   `include "ppl_test_size_switch.svh"
   `include "ppl_test_corners.svh"
   `include "ppl_test_conjugate.svh"
@@ -22,9 +23,13 @@ package ppl_tests_pkg;
   `include "ppl_test_dynamic_stress.svh"
   `include "ppl_test_strides.svh"
   `include "ppl_test_fence.svh"
+  `include "ppl_test_ring_resize.svh"
+  `include "ppl_test_sat_count.svh"
+  `include "ppl_test_stride_rate.svh"
 
   function automatic ppl_tb_test create(string name, ppl_tb_env env);
     ppl_test_fft_sizes fft_sizes;
+    ppl_test_cover_scaling cover_scaling;
     ppl_test_size_switch size_switch;
     ppl_test_corners corners;
     ppl_test_conjugate conjugate;
@@ -44,10 +49,17 @@ package ppl_tests_pkg;
     ppl_test_dynamic_stress dynamic_stress;
     ppl_test_strides strides;
     ppl_test_fence fence;
+    ppl_test_ring_resize ring_resize;
+    ppl_test_sat_count sat_count;
+    ppl_test_stride_rate stride_rate;
     case (name)
       "fft_sizes": begin
         fft_sizes = new(env);
         return fft_sizes;
+      end
+      "cover_scaling": begin
+        cover_scaling = new(env);
+        return cover_scaling;
       end
       "size_switch": begin
         size_switch = new(env);
@@ -124,6 +136,18 @@ package ppl_tests_pkg;
       "fence": begin
         fence = new(env);
         return fence;
+      end
+      "ring_resize": begin
+        ring_resize = new(env);
+        return ring_resize;
+      end
+      "sat_count": begin
+        sat_count = new(env);
+        return sat_count;
+      end
+      "stride_rate": begin
+        stride_rate = new(env);
+        return stride_rate;
       end
       default: return null;
     endcase

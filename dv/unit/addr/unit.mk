@@ -1,4 +1,4 @@
-ADDR_BUILD := build/addr
+ADDR_BUILD := $(BUILD)/addr
 ADDR_SEEDS := 1 2
 ADDR_SOURCES := \
   rtl/ppl_pkg.sv \
@@ -12,12 +12,12 @@ ADDR_SOURCES := \
 .PHONY: test-addr
 test-addr:
 	mkdir -p $(ADDR_BUILD)
-	verilator --binary --timing --assert -Wno-WIDTH -j 4 -Mdir $(ADDR_BUILD)/obj \
+	verilator --binary --timing --assert -Wno-WIDTH -j 4 $(COV_VFLAGS) -Mdir $(ADDR_BUILD)/obj \
 	  --top-module tb_addr -o tb_addr $(ADDR_SOURCES) > $(ADDR_BUILD)/build.log
 	for seed in $(ADDR_SEEDS); do \
 	  log=$(ADDR_BUILD)/tb_addr_$$seed.log; \
 	  $(ADDR_BUILD)/obj/tb_addr +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    +verilator+quiet > $$log 2>&1; \
+	    +verilator+quiet $(call cov_file,addr_$$seed) > $$log 2>&1; \
 	  status=$$?; \
 	  cat $$log; \
 	  test $$status -eq 0 || exit 1; \

@@ -5,11 +5,11 @@ UNIT_TESTS += test-buffers
 BUFFERS_MK := $(lastword $(MAKEFILE_LIST))
 
 BUFFERS_DIR := dv/unit/buffers
-BUFFERS_BUILD := build/buffers
+BUFFERS_BUILD := $(or $(BUILD),build)/buffers
 BUFFERS_SEED ?= 7
 
 # the generated C++ is compiled without optimisation, which halves the build and costs little run time
-BUFFERS_VERILATOR := verilator --binary --timing --assert -Wno-fatal -j 4 --x-assign unique \
+BUFFERS_VERILATOR := verilator --binary --timing --assert -Wno-fatal -j 4 $(COV_VFLAGS) --x-assign unique \
 	--x-initial unique -Irtl -I$(BUFFERS_DIR) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
 	-MAKEFLAGS OPT_GLOBAL=-O0
 BUFFERS_RUN_FLAGS := +verilator+seed+$(BUFFERS_SEED) +verilator+rand+reset+2
@@ -25,7 +25,8 @@ define buffers_test
 	@mkdir -p $(BUFFERS_BUILD)/$(1)
 	$(BUFFERS_VERILATOR) $(4) --Mdir $(BUFFERS_BUILD)/$(1) --top-module $(2) -o $(2) $(3) \
 		> $(BUFFERS_BUILD)/$(1)/build.log 2>&1 || (cat $(BUFFERS_BUILD)/$(1)/build.log; exit 1)
-	$(BUFFERS_BUILD)/$(1)/$(2) $(BUFFERS_RUN_FLAGS) > $(BUFFERS_BUILD)/$(1)/run.log 2>&1; \
+	$(BUFFERS_BUILD)/$(1)/$(2) $(BUFFERS_RUN_FLAGS) \
+		$(if $(COV_DATA),+verilator+coverage+file+$(COV_DATA)/buffers_$(1).dat) > $(BUFFERS_BUILD)/$(1)/run.log 2>&1; \
 		status=$$?; cat $(BUFFERS_BUILD)/$(1)/run.log; test $$status -eq 0 && \
 		grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUFFERS_BUILD)/$(1)/run.log | tail -n 1 | \
 		grep -Eq '^[0-9]+ passed, 0 failed$$'
@@ -36,7 +37,7 @@ endef
 
 # the five builds are independent, so they run side by side
 test-buffers:
-	$(MAKE) -f $(BUFFERS_MK) -j5 --no-print-directory test-buffers-sram test-buffers-sram-macros \
+	$(MAKE) -f $(BUFFERS_MK) -j5 --no-print-directory BUILD=$(BUILD) test-buffers-sram test-buffers-sram-macros \
 		test-buffers-pool test-buffers-load test-buffers-drain
 
 test-buffers-sram:

@@ -2,7 +2,7 @@
 
 UNIT_TESTS += test-compute
 
-COMPUTE_BUILD := build/compute
+COMPUTE_BUILD := $(BUILD)/compute
 COMPUTE_SEED ?= 11
 COMPUTE_JOBS ?= 4
 
@@ -16,11 +16,11 @@ COMPUTE_FILES := rtl/ppl_pkg.sv rtl/ppl_twiddle_rom_pkg.sv rtl/ppl_size_rom_pkg.
 
 test-compute:
 	@mkdir -p $(COMPUTE_BUILD)
-	verilator --binary -j $(COMPUTE_JOBS) --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
+	verilator --binary -j $(COMPUTE_JOBS) $(COV_VFLAGS) --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
 		-y rtl --Mdir $(COMPUTE_BUILD) --top-module tb_compute -o tb_compute $(COMPUTE_FILES) \
 		-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 		> $(COMPUTE_BUILD)/build.log 2>&1 || (cat $(COMPUTE_BUILD)/build.log; exit 1)
 	$(COMPUTE_BUILD)/tb_compute +verilator+seed+$(COMPUTE_SEED) +verilator+rand+reset+2 +verilator+quiet \
-		> $(COMPUTE_BUILD)/run.log 2>&1; status=$$?; grep -v '^- ' $(COMPUTE_BUILD)/run.log; \
+		$(call cov_file,compute) > $(COMPUTE_BUILD)/run.log 2>&1; status=$$?; grep -v '^- ' $(COMPUTE_BUILD)/run.log; \
 		test $$status -eq 0 && grep -v '^- ' $(COMPUTE_BUILD)/run.log | tail -n 1 | \
 		grep -Eq '^[0-9]+ passed, 0 failed$$'

@@ -7,13 +7,13 @@ UNIT_TESTS += test-datapath
 
 .PHONY: build-datapath test-datapath
 
-$(DATAPATH_BIN): $(DATAPATH_SOURCES)
+$(DATAPATH_BIN): $(DATAPATH_SOURCES) $(COV_STAMP)
 	@mkdir -p $(DATAPATH_BUILD)
-	verilator --binary --timing --assert --timescale 1ns/1ps -Wall -Wno-fatal -Wno-UNUSEDPARAM --top-module tb_datapath \
+	verilator --binary --timing --assert --timescale 1ns/1ps -Wall -Wno-fatal -Wno-UNUSEDPARAM $(COV_VFLAGS) --top-module tb_datapath \
 	  --Mdir $(DATAPATH_BUILD)/obj --build-jobs $(JOBS) --output-split 4000 --output-split-cfuncs 400 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -o ../Vtb_datapath $(DATAPATH_SOURCES)
 
 build-datapath: $(DATAPATH_BIN)
 
 test-datapath: build-datapath
-	set -o pipefail; $(DATAPATH_BIN) +verilator+quiet | tee $(DATAPATH_BUILD)/test.log
+	set -o pipefail; $(DATAPATH_BIN) +verilator+quiet $(call cov_file,datapath) | tee $(DATAPATH_BUILD)/test.log
 	@tail -n 1 $(DATAPATH_BUILD)/test.log | grep -Eq '^[0-9]+ passed, 0 failed$$'

@@ -1,0 +1,223 @@
+Verification
+============
+
+Poplar-FFT is verified by unit testbenches for the hardest units, one top-level testbench that runs the whole engine against a reference model, bounded proofs of the index generators, an accuracy run, and planted faults that the tests must catch. Every simulation runs under Verilator with assertions enabled and a fixed seed, so a failure can be reproduced with the same command. The top-level runs and every unit testbench but the datapath's start the design from random register contents.
+
+Testbench
+---------
+
+The top-level testbench ``ppl_tb_top`` instantiates ``ppl_fft_top`` with the default configuration. The testbench drives the register port through an AXI4-Lite agent and answers the AXI4 master port from a memory model with random latency, backpressure and injected ``SLVERR`` and ``DECERR`` responses. A software model sets up the rings, posts descriptors, rings the doorbell and collects records by phase, by ``CRING_PROD`` or by interrupt. The scoreboard predicts every job with the reference model in ``ppl_ref_pkg``, which is written from the specification and matches output samples, ``EXPONENT``, ``PEAK`` and ``SAT_COUNT`` bit for bit. It also checks every bus transfer against the bus rules of the specification, including the strobes and the words between strided samples. A test is a class in ``dv/tests`` that builds jobs and runs them through this environment, and it is selected with ``+TEST=<name>`` and ``+SEED=<n>``.
+
+``ppl_cov`` is bound into ``ppl_fft_top`` and holds the covergroups of the test plan. ``ppl_tb_perf_monitor`` is bound in the same way and measures the pass turnaround and the gap between jobs.
+
+Tests
+-----
+
+``make test`` runs every unit testbench, the reference model's self-check, every top-level case of ``TOP_CASES`` in ``dv/top.mk`` and the accuracy run. A test passes when its log ends in ``<n> passed, 0 failed`` or ``<name>: PASS``, and a run that stops without that line fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - level
+     - checks
+   * - ``test-model``
+     - model
+     - the reference model's operators, kernels, pass lists and descriptor checks, and its output against a double-precision DFT and exact spectra on corner, Gaussian, tone and impulse inputs in every mode
+   * - ``test-addr``
+     - unit
+     - ``ppl_plan``, ``ppl_addr_gen`` and ``ppl_bank_map`` against one pass as the specification describes it, for every pass of every size, including twiddle indices and conflict-free banks
+   * - ``test-buffers-sram``
+     - unit
+     - ``ppl_sram_sp`` with random single-port traffic, read data one cycle after the address
+   * - ``test-buffers-sram-macros``
+     - unit
+     - the same traffic on the macro mapping that synthesis uses (``SYNTHESIS`` defined)
+   * - ``test-buffers-pool``
+     - unit
+     - ``ppl_buffer_pool`` claims, releases and lane ports on owned buffers with random traffic
+   * - ``test-buffers-load``
+     - unit
+     - ``ppl_load`` with its map and window on jobs of every size, with read errors, and the load rate
+   * - ``test-buffers-drain``
+     - unit
+     - ``ppl_drain`` with its index, window and conversion on jobs of every size, and its idle cycles inside and between jobs while W is always ready
+   * - ``test-compute``
+     - unit
+     - ``ppl_compute`` with the buffer pool against reference arithmetic, job after job with the pass turnaround
+   * - ``test-datapath``
+     - unit
+     - the butterfly, twiddle unit and block-floating-point logic against reference arithmetic for every radix and mode
+   * - ``test-dma``
+     - unit
+     - ``ppl_dma`` gather and scatter at every stride class with random client and bus timing, bus errors, burst rules and the client-beat rate of each stride class
+   * - ``test-front``
+     - unit
+     - ``ppl_fifo``, ``ppl_regs``, ``ppl_job_queue`` and ``ppl_completion``, each against its own model, with two seeds
+   * - ``test-parts``
+     - unit
+     - ``ppl_bfp_range``, ``ppl_bfp_out_shift`` and ``ppl_drain_peak`` against the rules of the specification
+   * - ``fft_sizes``
+     - top
+     - every power-of-two size in both directions, four rounds of Gaussian input
+   * - ``precoding_sizes``
+     - top
+     - every precoding size in both directions in seeded order
+   * - ``precoding_corners``
+     - top
+     - precoding sizes on corner inputs, compared with their closed-form DFT as well as the model
+   * - ``corners``
+     - top
+     - DC, negative DC, alternating signs and a last-sample impulse at every power-of-two size
+   * - ``conjugate``
+     - top
+     - inverse and forward jobs on conjugate inputs whose output negation of Q must not clamp
+   * - ``dynamic_stress``
+     - top
+     - worst-case inputs per size and direction, with Q at -32768 on every inverse job
+   * - ``modes``
+     - top
+     - every size in fixed mode, unscaled and dynamic jobs mixed in, and saturation counted
+   * - ``size_switch``
+     - top
+     - the largest and smallest size of each class next to each other, then every job different from the one before
+   * - ``cover_scaling``
+     - top
+     - every dynamic pass shift that a first pass of radix 2, 4 and 8 can take, later passes of radix 8, 3 and 5 on zero, impulse, full-scale, tone and random inputs, and fixed-mode jobs without shifts that saturate in the passes and at the output
+   * - ``strides``
+     - top
+     - every pair of stride-class edges, random strides at every size class, spans that end just below 2^40
+   * - ``fence``
+     - top
+     - fenced jobs that read the output of the job before, fences behind failed jobs, random fences, and a fenced job on an idle engine
+   * - ``backpressure``
+     - top
+     - random bus timing, ring sizes and software habits per phase, with one error response per phase
+   * - ``rejected``
+     - top
+     - every descriptor check between legal jobs, and spans at the top of the address space
+   * - ``read_error``
+     - top
+     - R errors in mid-load, on one descriptor of a fetch burst, and on the first, last and random beats of loads
+   * - ``drain_error``
+     - top
+     - B errors on output bursts, strided outputs, and records that stay valid
+   * - ``record_error``
+     - top
+     - failed record writes, ``ERR_STATUS``, ``ERR_COUNT``, ``FIRST_INDEX`` and ``irq_o``
+   * - ``ring_full``
+     - top
+     - a completion ring of two slots that software frees slowly
+   * - ``reset``
+     - top
+     - reset at four moments under traffic, an access in the first cycle after reset, and reset after ``STATUS.IDLE``
+   * - ``regs``
+     - top
+     - reset values, unmapped offsets, read-only registers, field widths, strobes and the ring setup lock
+   * - ``perf``
+     - top
+     - the throughput and small-job targets, pass turnaround and the gap between jobs in compute
+   * - ``file``
+     - top
+     - the jobs of ``dv/tests/cases/file_jobs.txt``, with the output written back to a file
+   * - ``make accuracy``
+     - top
+     - SQNR of Gaussian and tone jobs against a double-precision DFT, from the top-level binary
+   * - ``make formal``
+     - formal
+     - the proofs of the formal verification document and their simulation
+   * - ``make mutants``
+     - all
+     - each planted fault of ``dv/mutants/mutants.tsv`` is caught by its test or proved equivalent
+
+Cover points
+------------
+
+Every cover point is a plain coverpoint or cross in ``dv/coverage/ppl_cov.sv``. Verilator's ``get_coverage()`` returns 0 and it ignores ``binsof``, so every bin is a legal case, and ``make coverage`` reads the hit counts from the merged data file. Only the top-level cases sample them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - bins
+     - sampled at
+   * - size and direction
+     - each of the 59 legal sizes, forward and inverse (118)
+     - a job accepted by compute
+   * - mode and size class
+     - dynamic, fixed and unscaled, power of two and precoding (6)
+     - a job accepted by compute
+   * - size class switch
+     - power of two to precoding, precoding to power of two
+     - a job accepted by compute, against the one before it since reset
+   * - stride class and side
+     - stride 1, 2 to 4, and 5 or more, on the load read and the output write (6)
+     - a request of the load or the drain taken by the DMA
+   * - rejected descriptor
+     - ``FETCH``, ``SIZE``, ``MODE``, ``SCHEDULE``, ``STRIDE`` and ``ADDRESS``
+     - a job leaving the descriptor queue
+   * - R error in a load burst
+     - single-beat burst, first, middle and last beat
+     - the R handshake of a load burst with ``SLVERR`` or ``DECERR``
+   * - descriptor fetch error
+     - any R error on a descriptor burst
+     - the R handshake
+   * - B error
+     - output data, completion record
+     - the write response that the DMA returns to each writer
+   * - fence
+     - a fenced job that waited, one that did not
+     - a legal fenced job entering the load, compared with the sequence number the completion owes
+   * - completion ring full
+     - a record ready while the ring is full
+     - the completion stage
+   * - descriptor queue occupancy
+     - 0 to 8 decoded descriptors
+     - every cycle out of reset
+   * - first-pass shift
+     - radix 2, 4 and 8, each shift from -17 to -1 (51)
+     - the first group of the first pass of a dynamic job at the butterfly input
+   * - later-pass shift
+     - radix 8, 3 and 5, each with a shift of -17, -4 to -1, 0, 2 and 3 (15)
+     - the first group of every later pass of a dynamic job
+   * - saturation
+     - fixed and unscaled mode, events in the passes and at the output conversion (4)
+     - the result of compute, and the record result of the drain
+   * - reset while busy
+     - descriptor queue, plan, load, compute, drain and completion stage
+     - the first clock edge with ``rst_ni`` low, from the busy flags of the cycle before
+
+The shift bins follow from the dynamic scaling rule. A load peak has at most 16 bits (Q of -32768 negated by an inverse job), so a first pass shifts by b - 17 with b = bits(P) from 0 to 16. A later pass reads words whose operands the shift before brought to at least 2^15 in one component. Its kernel output then has a component of at least 2^15 / (sqrt(2) * 2^g), which gives b of 13 or more, and the stored words stay below 2^19. A later pass therefore shifts by -4 to 3, never by 1 (b of 17 gives 0, b of 18 gives 2), or by -17 when every word of the job is zero.
+
+Coverage
+--------
+
+``make coverage`` runs ``make -k test`` and then reports, so a failing test still leaves the figures of the others, and the target fails if either part fails. The test builds are compiled with ``--coverage-line --coverage-user``, and every simulation run writes its own data file to ``build/cov/data``, so one run of the suite serves both. The target merges the data files with ``verilator_coverage`` and runs ``dv/coverage/ppl_cov_report.py``. The script counts a coverage point once however many builds, instances and parameter sets contain it, and the point is hit when any run hit it. It then writes ``build/cov/merged.info``, prints the line and branch figures of every module with the total and the cover point count, and lists each line and branch not hit in ``build/cov/missed.txt``.
+
+A branch is a coverage point on a source line that holds more than one point, as ``verilator_coverage --write-info`` reports it: the two arms of an ``if``, an ``else if`` and its alternatives, and the two results of a conditional operator.
+
+The targets are these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - target
+   * - lines of every RTL module and of the whole RTL, merged over the unit and top-level runs
+     - 90 %
+   * - branches of every RTL module and of the whole RTL
+     - 90 %
+   * - cover point bins
+     - every bin hit
+
+The target fails on a figure below its target, an unhit bin, a data file that is missing or older than the run, a line of the coverage data that the script does not parse, an RTL module without data, and an exclusion that matches no line. Setting ``COVERAGE=`` on the make command line builds the tests without instrumentation, which the planted-fault runs use, and ``make coverage`` then fails at once.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with the files it applies to, a pattern for the first and the last source line it covers, and its reason. Code may be excluded only if it is assertion-only or simulation-only, runs only at elaboration (a function that only sets a localparam), or is a default that cannot be reached, and the reason must say which. Code that no test reaches yet is never excluded. It is listed in ``missed.txt`` and needs a test.
+
+Limits
+~~~~~~
+
+Verilator places no coverage points in package functions, so the functions of ``ppl_pkg`` and ``ppl_plan_pkg`` are outside the figures. Every job runs them, and ``make test-addr`` checks the plans they build. A case item or an ``if`` arm of a function that ends in ``return`` gets its counter after the return and so always reads zero. Such lines show as not hit in ``ppl_addr_gen`` and ``ppl_load_map``, which every job of a precoding size runs, and in ``ppl_bfp_out_shift``, which every job runs. They are left in the figures rather than excluded.
