@@ -92,16 +92,36 @@ module ppl_drain_window
     end
   end
 
+  // Bank and context of a slot steer the returns and the hand-off even while the slot is
+  // empty, so they are reset to keep unknown state out of the control paths.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        bank_q[slot] <= '0;
+      end
+      for (int unsigned row = 0; row < BeatSlots; row++) begin
+        row_context_q[row] <= '0;
+      end
+    end else begin
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        if (insert_slots[slot]) begin
+          bank_q[slot] <= insert_bank_i[slot%BeatSamples];
+        end
+      end
+      if (insert) begin
+        row_context_q[tail_q] <= insert_context_i;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       if (insert_slots[slot]) begin
-        bank_q[slot]   <= insert_bank_i[slot%BeatSamples];
         offset_q[slot] <= insert_offset_i[slot%BeatSamples];
       end
     end
     if (insert) begin
-      row_context_q[tail_q] <= insert_context_i;
-      row_last_q[tail_q]    <= insert_last_i;
+      row_last_q[tail_q] <= insert_last_i;
     end
   end
 
@@ -200,9 +220,15 @@ module ppl_drain_window
     if (!rst_ni) begin
       pending_q    <= '0;
       read_valid_q <= '0;
+      read_slot_q  <= '0;
     end else begin
       pending_q    <= (pending_q & ~granted) | insert_slots;
       read_valid_q <= grant_valid;
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        if (grant_valid[bank]) begin
+          read_slot_q[bank] <= grant_slot[bank];
+        end
+      end
     end
   end
 
@@ -212,7 +238,6 @@ module ppl_drain_window
     end
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
       if (grant_valid[bank]) begin
-        read_slot_q[bank]   <= grant_slot[bank];
         read_offset_q[bank] <= grant_offset[bank];
       end
     end
@@ -242,8 +267,12 @@ module ppl_drain_window
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    tag_slot_q <= {tag_slot_q[PoolReadLatency-2:0], read_slot_q};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_slot_q <= '0;
+    end else begin
+      tag_slot_q <= {tag_slot_q[PoolReadLatency-2:0], read_slot_q};
+    end
   end
 
   assign return_valid = tag_valid_q[PoolReadLatency-1];
