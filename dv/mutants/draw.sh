@@ -24,7 +24,10 @@ seeded() {
 # class, unit and the fastest test that builds the file
 classify() {
   case $(basename "$1" .sv) in
-    ppl_regs | ppl_job_queue* | ppl_completion* | ppl_fifo) echo "control front test-front" ;;
+    ppl_regs) echo "control front test-front-regs" ;;
+    ppl_job_queue*) echo "control front test-front-job_queue" ;;
+    ppl_completion*) echo "control front test-front-completion" ;;
+    ppl_fifo) echo "control front test-front-fifo" ;;
     ppl_dma*) echo "control dma test-dma" ;;
     ppl_plan | ppl_plan_pkg | ppl_addr_gen) echo "control addr test-addr" ;;
     ppl_bank_map) echo "datapath addr test-addr" ;;

@@ -13,7 +13,9 @@ if [ -z "$row" ]; then
   echo "equiv.sh: no row $id in $table" >&2
   exit 1
 fi
-IFS=$'\t' read -r _ _ _ file line old new _ <<< "$row"
+IFS=$'\t' read -r _ _ _ file line old new _ status <<< "$row"
+read -r -a unmatched <<< "$status"
+unmatched=("${unmatched[@]:1}")
 module=$(sed -n -E 's/^module[[:space:]]+([A-Za-z_][A-Za-z0-9_$]*).*/\1/p' "$file" | head -n 1)
 
 # a package is proved through the first module that calls into it
@@ -42,12 +44,15 @@ if ! python3 "$here/mutate.py" apply "$mutant" "$line" "$old" "$new" > /dev/null
 fi
 
 # sources the module needs, packages first
-slang --quiet --top "$module" -DSYNTHESIS rtl/*.sv --Mmodule "$work/sources.txt" --depfile-trim
+slang --quiet --top "$module" -DSYNTHESIS rtl/*.sv syn/macros/*.sv --Mmodule "$work/sources.txt" \
+  --depfile-trim
 gold=("$PWD/rtl/ppl_pkg.sv" "$PWD/rtl/ppl_twiddle_rom_pkg.sv")
 gate=("${gold[@]}")
+macros=()
 while read -r source; do
   case $source in
     rtl/ppl_pkg.sv | rtl/ppl_twiddle_rom_pkg.sv) ;;
+    syn/macros/*) macros+=("$PWD/$source") ;;
     "$file")
       gold+=("$PWD/$source")
       gate+=("$mutant")
@@ -59,12 +64,16 @@ while read -r source; do
   esac
 done < "$work/sources.txt"
 
+# SRAM macros are black boxes on both sides, so the proof covers the logic around them
+blackboxes=
+[ "${#macros[@]}" -eq 0 ] || blackboxes="read_verilog -sv -lib ${macros[*]};"
+
 # Identical netlists are equivalent without a proof. A fault in an index that is out of range
 # usually elaborates to the same netlist, so both sides are elaborated the same way and compared
 # without their source locations before eqy is run.
 for side in gold gate; do
   if [ "$side" = gold ]; then sources=("${gold[@]}"); else sources=("${gate[@]}"); fi
-  yosys -q -p "read_slang -DSYNTHESIS --top $module ${sources[*]}; prep -top $module; memory_map;
+  yosys -q -p "$blackboxes read_slang -DSYNTHESIS --top $module ${sources[*]}; prep -top $module; memory_map;
     opt -full; clean -purge; attrmap -remove src; attrmap -modattr -remove src; rename -enumerate; write_rtlil $work/$side.il" \
     > "$work/$side.log" 2>&1 || {
     echo "equiv.sh: elaboration of the $side side failed, see $work/$side.log" >&2
@@ -81,11 +90,13 @@ fi
 # the depth only bounds the search and an induction that has not closed by then fails.
 cat > "$work/$id.eqy" << EOF
 [gold]
+$blackboxes
 read_slang -DSYNTHESIS --top $module ${gold[*]}
 prep -top $module
 memory_map
 
 [gate]
+$blackboxes
 read_slang -DSYNTHESIS --top $module ${gate[*]}
 prep -top $module
 memory_map
@@ -94,6 +105,15 @@ memory_map
 use sat
 depth 20
 EOF
+
+# Nets named after the word in the status column are no cut points. The fault changes them only
+# where no output reads them, which a proof sees only with the registers that gate them inside.
+if [ "${#unmatched[@]}" -gt 0 ]; then
+  printf '\n[match *]\n' >> "$work/$id.eqy"
+  for pattern in "${unmatched[@]}"; do
+    printf 'gold-nomatch %s\n' "$pattern" >> "$work/$id.eqy"
+  done
+fi
 
 # proven only when eqy passes and says so
 if eqy -f -j "${JOBS:-$(nproc)}" -d "$work/eqy" "$work/$id.eqy" | tee "$work/eqy.log" &&

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# usage: dv/mutants/run.sh <table> <build folder> <units> <jobs> <seconds>, run from the repository root
+# usage: dv/mutants/run.sh <table> <build folder> <units> <jobs> <seconds> [ids], run from the repository root
+# Without ids every row of the units runs.
 set -uo pipefail
 
 table=$1
@@ -8,6 +9,7 @@ selected=$3
 units=" $selected "
 jobs=$4
 limit=$5
+chosen=" ${6:-} "
 here=$(dirname "$0")
 build_jobs=$(( $(nproc) / jobs > 0 ? $(nproc) / jobs : 1 ))
 
@@ -23,7 +25,8 @@ run_one() {
   mkdir -p "$copy"
   cp -r rtl dv syn Makefile "$copy"/
   if where=$(python3 "$here/mutate.py" apply "$copy/$file" "$line" "$old" "$new"); then
-    timeout -k 30 "$limit" make -C "$copy" "$test" JOBS="$build_jobs" > "$log" 2>&1
+    # the coverage instrumentation is cleared because it slows the build and proves nothing here
+    timeout -k 30 "$limit" make -C "$copy" "$test" JOBS="$build_jobs" COVERAGE= > "$log" 2>&1
     rc=$?
 
     # a compile failure or the wall-clock limit is never a kill
@@ -100,6 +103,7 @@ while IFS=$'\t' read -r id unit class file line old new test status; do
     continue
   fi
   [[ $units == *" $unit "* ]] || continue
+  [ -z "${6:-}" ] || [[ $chosen == *" $id "* ]] || continue
 
   while [ "$(jobs -r -p | wc -l)" -ge "$jobs" ]; do
     wait -n
@@ -114,17 +118,28 @@ while IFS=$'\t' read -r id unit class file line old new test status; do
 done < "$table"
 wait
 
-# summary
+# summary, where a row marked survives is an open gap of the tests that the README lists
 passed=0
 failed=0
+known=0
 for id in "${ids[@]}"; do
   result=$(cut -f 2 "$out/$id.result" 2> /dev/null)
-  if [ "$result" = killed ] || [ "$result" = proven ]; then
+  status=$(awk -F '\t' -v id="$id" '$1 == id { print $9 }' "$table")
+  if [ "${status%% *}" = survives ]; then
+    if [ "$result" = survived ]; then
+      known=$((known + 1))
+    else
+      echo "$id is marked survives but its run gave: $result"
+      failed=$((failed + 1))
+    fi
+  elif [ "$result" = killed ] || [ "$result" = proven ]; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
   fi
 done
+echo "$known known survivors, listed in the README"
+
 if [ "${#ids[@]}" -eq 0 ]; then
   echo "no mutant of the units $selected is in $table"
   problems=1

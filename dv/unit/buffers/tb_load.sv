@@ -219,7 +219,13 @@ module tb_load #(
             q: 16'(int'($urandom_range(64)) - 32),
             i: 16'(int'($urandom_range(64)) - 32)
         };
-        default: job.samples[s] = (s == n - 1) ? '{q: 16'sh8000, i: 16'sh8000} : '0;
+        3: job.samples[s] = (s == n - 1) ? '{q: 16'sh8000, i: 16'sh8000} : '0;
+        // low three bits clear, so a peak with any of them set is wrong
+        default:
+        job.samples[s] = '{
+            q: 16'(int'($urandom_range(8)) - 4) <<< 3,
+            i: 16'(int'($urandom_range(8)) - 4) <<< 3
+        };
       endcase
     end
     job.buffer = -1;
@@ -772,7 +778,7 @@ module tb_load #(
     worst_words = 0;
     rate_check = 1'b1;
     foreach (sizes[k]) begin
-      void'(new_job(sizes[k], ErrNone, -1, k % 4));
+      void'(new_job(sizes[k], ErrNone, -1, k % 5));
     end
     wait_drained();
     rate_check = 1'b0;

@@ -1,4 +1,4 @@
-FRONT_BUILD := build/front
+FRONT_BUILD := $(BUILD)/front
 FRONT_SEEDS := 1 2
 FRONT_TESTS := fifo regs job_queue completion
 FRONT_RTL := \
@@ -9,9 +9,9 @@ FRONT_RTL := \
   rtl/ppl_job_queue.sv \
   rtl/ppl_completion.sv
 FRONT_VFLAGS := --binary --timing --assert --timescale 1ns/100ps -Wno-fatal -Wno-lint \
-  --x-assign unique --x-initial unique -j 4
+  --x-assign unique --x-initial unique -j 4 $(COV_VFLAGS)
 
-$(FRONT_BUILD)/%/sim: dv/unit/front/tb_ppl_%.sv $(FRONT_RTL)
+$(FRONT_BUILD)/%/sim: dv/unit/front/tb_ppl_%.sv $(FRONT_RTL) $(COV_STAMP)
 	mkdir -p $(FRONT_BUILD)/$*
 	verilator $(FRONT_VFLAGS) --top-module tb_ppl_$* -Mdir $(FRONT_BUILD)/$* -o sim \
 	  $(FRONT_RTL) $< > $(FRONT_BUILD)/$*/build.log 2>&1 || (tail -n 20 $(FRONT_BUILD)/$*/build.log; exit 1)
@@ -23,7 +23,7 @@ test-front: $(foreach test,$(FRONT_TESTS),$(FRONT_BUILD)/$(test)/sim)
 	  for seed in $(FRONT_SEEDS); do \
 	    log=$(FRONT_BUILD)/$$test/seed_$$seed.log; \
 	    $(FRONT_BUILD)/$$test/sim +verilator+seed+$$seed +verilator+rand+reset+2 \
-	      +verilator+quiet > $$log 2>&1 || status=1; \
+	      +verilator+quiet $(call cov_file,front_$${test}_$${seed}) > $$log 2>&1 || status=1; \
 	    line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
 	    if [ -z "$$line" ]; then status=1; line="0 passed, 1 failed"; tail -n 5 $$log; fi; \
 	    grep '^FAIL' $$log | head -n 10; \
@@ -34,5 +34,10 @@ test-front: $(foreach test,$(FRONT_TESTS),$(FRONT_BUILD)/$(test)/sim)
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$status -eq 0 && test $$failed -eq 0
+
+# one testbench alone (test-front-regs)
+.PHONY: $(addprefix test-front-,$(FRONT_TESTS))
+$(addprefix test-front-,$(FRONT_TESTS)): test-front-%:
+	@$(MAKE) --no-print-directory test-front FRONT_TESTS=$*
 
 UNIT_TESTS += test-front

@@ -106,7 +106,16 @@ module tb_parts;
     return 99;
   endfunction
 
+  // lowest value that a shift takes to -32768 or above, found with the rounding model
+  function automatic longint low_edge(input int shift);
+    longint value = (shift > 0) ? (longint'(-32768) <<< shift) : (longint'(-32768) >>> (-shift));
+    while (sh(value - 1, shift) >= -32768) value--;
+    while (sh(value, shift) < -32768) value++;
+    return value;
+  endfunction
+
   int word_scale = 0;
+  int low_edges = 0;
 
   // a scale of 1 to 12 keeps a pass's words small, so a stale range cannot hide behind extremes
   function automatic logic signed [WordWidth-1:0] random_word();
@@ -218,6 +227,18 @@ module tb_parts;
       end
       if (shift_range.i_min > shift_range.i_max) shift_range.i_min = shift_range.i_max;
       if (shift_range.q_min > shift_range.q_max) shift_range.q_min = shift_range.q_max;
+
+      // Low edge alone, on I or on the Q that the direction sees, at or one below the lowest
+      // value of the shift. Shifts above 3 are left out because their edge needs more than 20 bits.
+      if ($urandom_range(0, 3) == 0) begin
+        int shift = $urandom_range(0, 18) - 15;
+        longint edge_value = low_edge(shift) - $urandom_range(0, 1);
+        shift_range = '0;
+        if ($urandom_range(0, 1)) shift_range.i_min = WordWidth'(edge_value);
+        else if (shift_inverse) shift_range.q_max = WordWidth'(-edge_value);
+        else shift_range.q_min = WordWidth'(edge_value);
+        low_edges++;
+      end
       if (shift_valid_in) expected.push_back(expected_shift(shift_range, shift_inverse));
       @(posedge clk);
       #0.1;
@@ -319,6 +340,7 @@ module tb_parts;
     run_range(3000);
     word_scale = 0;
     run_shift(4000);
+    check(low_edges > 500, $sformatf("low edges of the output shift (%0d)", low_edges));
     run_peak(4000);
 
     // again from a fresh reset in the middle of a pass

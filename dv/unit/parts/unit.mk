@@ -1,4 +1,4 @@
-PARTS_BUILD := build/parts
+PARTS_BUILD := $(BUILD)/parts
 PARTS_SEEDS := 1 2
 PARTS_SOURCES := \
   rtl/ppl_pkg.sv \
@@ -10,13 +10,13 @@ PARTS_SOURCES := \
 .PHONY: test-parts
 test-parts:
 	mkdir -p $(PARTS_BUILD)
-	verilator --binary --timing --assert -Wno-fatal -Mdir $(PARTS_BUILD)/obj \
+	verilator --binary --timing --assert -Wno-fatal $(COV_VFLAGS) -Mdir $(PARTS_BUILD)/obj \
 	  --top-module tb_parts -o tb_parts $(PARTS_SOURCES) > $(PARTS_BUILD)/build.log 2>&1 \
 	  || { cat $(PARTS_BUILD)/build.log; exit 1; }
 	for seed in $(PARTS_SEEDS); do \
 	  log=$(PARTS_BUILD)/tb_parts_$$seed.log; \
 	  $(PARTS_BUILD)/obj/tb_parts +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	    > $$log 2>&1; \
+	    $(call cov_file,parts_$$seed) > $$log 2>&1; \
 	  status=$$?; \
 	  grep -v '^- ' $$log; \
 	  test $$status -eq 0 || exit 1; \
