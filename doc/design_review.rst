@@ -102,3 +102,13 @@ The plan was reviewed before design work began by reviewers who had only the req
      - high
      - Only reset clears the sequence counter and the completion stage's count, so both stay equal across ring resizes.
      - ``ring_resize`` runs fenced jobs after resizes of both rings, of each ring alone and after ``DRING_SIZE`` is rewritten with an unchanged size.
+   * - 19
+     - The first gate-level run of the synthesized top started from X. One cycle after reset the drain's hand-off ready was unknown, because the drain window's slot bank, row context and return tags had no reset and steered the hand-off and the return match even for empty slots. The first W beat of a job then went unknown.
+     - medium
+     - Those registers are reset. In silicon the returns were masked by the reset valid bits, but control state must not rely on that.
+     - ``make gls`` (jobs)
+   * - 20
+     - At strides of 5 or more the specification bounded the rate by "eight samples per memory round trip" without defining the round trip, and the DMA took a freed slot only in the cycle after the registered count fell, one cycle later than needed.
+     - low
+     - A freed slot is reused in the cycle of the last R beat or the B that frees it, and the specification states the bound as 8 samples per (L + 1) cycles for a load and per (L + 2) for an output.
+     - ``stride_rate``, ``make test-dma-rate``

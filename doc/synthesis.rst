@@ -177,3 +177,28 @@ Critical paths
 ~~~~~~~~~~~~~~
 
 The only endpoints with less than 400 ps of slack are in the butterfly. The worst paths run from the operand registers through a 26-level partial-product tree into the high partial sum registers of the complex multipliers (``y_c_high_q``, ``x_c_high_q``). The next group ends at the store registers (365.6 ps, 25 levels from the kernel). Outside the butterfly, the worst endpoints are in the completion unit (481.4 ps from an input port).
+
+Layout
+------
+
+The synthesized top is far beyond what the machines here can place and route in one run, so the layout runs unit by unit. ``make pnr-<module>`` takes one module of the design through the stock flow, from synthesis to the final report, as the top of its own die. ``syn/pnr/config.mk`` and ``syn/pnr/unit.sdc`` are shared by every unit, and ``PNR_UNITS`` in ``syn/syn.mk`` lists the modules. ``make pnr`` runs them all and ``make pnr-table`` reads their reports into one table, which fails on a missing report, an unparsed line, an unrouted net, a router violation or a negative slack.
+
+.. code-block:: text
+
+   TMPDIR=/tmp make pnr-ppl_regs JOBS=8
+
+A unit's die is sized from its cell area at 45 % utilization. Modules with wide struct ports and little logic (``ppl_plan``, ``ppl_regs``, ``ppl_completion``, ``ppl_butterfly_cmul``) use 20 % so that the die edge holds their pins, and the buffer pool uses 35 % to leave channels between its 96 macros. ``syn/pnr/pdn.tcl`` is the platform's power grid with its M5 straps at half the pitch, because the 4.18 um wide ``fakeram_512x8`` otherwise falls between two straps wherever the macro placer puts it.
+
+Unit constraints
+~~~~~~~~~~~~~~~~
+
+Every unit runs at 614.4 MHz (1,627.6 ps) at the WC and BC corners, with 30 ps of setup and 10 ps of hold uncertainty. Every input and output has a maximum delay of 35 % of the period (569.7 ps) and a minimum delay of 15 ps, the clock-to-q of a neighbour's register at the fast corner. A path that crosses a unit boundary therefore keeps 65 % of the period inside the unit. Units whose ports are registered meet this with room to spare, and a combinational port path must fit its share. The delays are given against the clock pin of one register of the unit (``-reference_pin``), because a neighbour's registers sit on the same clock tree. After clock tree synthesis the port delays then carry the unit's own insertion delay. Against the ideal edge every registered input became a hold violation of about the insertion delay, which the hold repair could not buffer away.
+
+``rst_ni`` is timed like any other input here, so its recovery and removal checks are part of every unit's slack. The synthesis SDC of the whole top leaves the reset untimed, because there its net is unbuffered.
+
+Logic that is not laid out is the glue of the parents: ``ppl_fft_top``, ``ppl_compute``, ``ppl_butterfly``, ``ppl_load``, ``ppl_drain`` and the small modules they flatten (``ppl_bfp``, ``ppl_bfp_range``, ``ppl_bfp_out_shift``, ``ppl_drain_convert``, ``ppl_drain_peak``, ``ppl_butterfly_operand``, ``ppl_butterfly_store`` and the FIFOs). Its timing is the one from ``make synth`` above, where no endpoint outside the butterfly has less than 400 ps of slack.
+
+Whole top
+~~~~~~~~~
+
+A global placement of the whole top with estimated parasitics has not been tried yet. The unit runs and ``make synth`` took the machine's cores and most of its memory for the whole time available, so no figure for it exists.

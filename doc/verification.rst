@@ -8,6 +8,8 @@ Testbench
 
 The top-level testbench ``ppl_tb_top`` instantiates ``ppl_fft_top`` with the default configuration. The testbench drives the register port through an AXI4-Lite agent and answers the AXI4 master port from a memory model with random latency, backpressure and injected ``SLVERR`` and ``DECERR`` responses. A software model sets up the rings, posts descriptors, rings the doorbell and collects records by phase, by ``CRING_PROD`` or by interrupt. The scoreboard predicts every job with the reference model in ``ppl_ref_pkg``, which is written from the specification and matches output samples, ``EXPONENT``, ``PEAK`` and ``SAT_COUNT`` bit for bit. It also checks every bus transfer against the bus rules of the specification, including the strobes and the words between strided samples. A test is a class in ``dv/tests`` that builds jobs and runs them through this environment, and it is selected with ``+TEST=<name>`` and ``+SEED=<n>``.
 
+Stimulus is constrained-random. A job is a ``ppl_tb_job_item`` with ``rand`` size exponents, direction, mode, pass and output shifts, reserved bits, fence, tag, strides and buffer placement, and one ``randomize()`` builds one descriptor. Its constraints hold the legal set of 59 sizes, each descriptor check in the specification's order, the three stride classes, address alignment and 4 KB crossings. The payload is sized and filled in ``post_randomize``. A test selects jobs by ``constraint_mode()``, an inline ``with`` or a helper of ``ppl_tb_gen`` that applies one. The memory model draws its latency range, per-channel backpressure and fault injection (target, response, burst and beat) from a randomized policy object per test. Everything is seeded from ``+SEED``, so a case reruns identically. Note that ``randomize()`` needs the z3 solver at run time.
+
 ``ppl_cov`` is bound into ``ppl_fft_top`` and holds the covergroups of the test plan. ``ppl_tb_perf_monitor`` is bound in the same way and measures the pass turnaround and the gap between jobs.
 
 Tests
@@ -114,12 +116,24 @@ Tests
    * - ``regs``
      - top
      - reset values, unmapped offsets, read-only registers, field widths, strobes and the ring setup lock
+   * - ``ring_resize``
+     - top
+     - fenced jobs across resizes of one or both rings, the indices each resize clears, ring writes ignored while enabled or busy, and no fence delay after a resize
+   * - ``sat_count``
+     - top
+     - ``SAT_COUNT`` of unscaled jobs of 3,000 to 4,096 points against the model, back to back and with an output B error
+   * - ``stride_rate``
+     - top
+     - one beat a cycle at strides 1 to 4 from the first data beat to the last, and the specification's rate at strides of 5 or more with a 100-cycle and a 20-cycle memory
    * - ``perf``
      - top
      - the throughput and small-job targets, pass turnaround and the gap between jobs in compute
    * - ``file``
      - top
      - the jobs of ``dv/tests/cases/file_jobs.txt``, with the output written back to a file
+   * - ``test-dma-rate``
+     - unit
+     - the DMA alone at strides 5, 64 and 65,535 against a memory of 3, 20 and 100 cycles, to the specification's rate bound
    * - ``make accuracy``
      - top
      - SQNR of Gaussian and tone jobs against a double-precision DFT, from the top-level binary
@@ -128,7 +142,9 @@ Tests
      - the proofs of the formal verification document and their simulation
    * - ``make mutants``
      - all
-     - each planted fault of ``dv/mutants/mutants.tsv`` is caught by its test or proved equivalent
+     - each planted fault of ``dv/mutants/mutants.tsv`` is caught by its test or proved equivalent, except the waived rows and the rows marked survives, which the README lists
+
+``make regress SEEDS=n`` runs every top-level test on n fresh seeds outside CI and prints each failing test:seed. A seed it finds failing is added to ``TOP_CASES``. Cases in ``TOP_KNOWN_ISSUES`` fail for a reason the README lists; they are reported as known issues, and such a case that passes fails the suite, so that the list stays true.
 
 Cover points
 ------------

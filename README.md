@@ -48,11 +48,13 @@ The interface, register map, descriptor and record layouts, and the exact arithm
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy, Python 3 with NumPy, and the OpenROAD flow in `$FLOW_HOME` for synthesis.
 
 ```
-make -j4 --output-sync=target lint test elab formal
+make -j4 --output-sync=target lint elab formal coverage
 make mutants MUTANT_JOBS=6
 ```
 
-These are the commands that CI runs through `.ci/run`. `make test` runs the unit testbenches under `dv/unit/`, the reference model's self-check, every top-level test with its fixed seed, including the throughput and small-job measurements of the `perf` test, and the accuracy run. `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and their simulation. `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks that its test fails, or proves it equivalent, either because both copies elaborate to an identical netlist or with eqy. Other targets are `make accuracy`, `make accuracy-model` and `make synth`.
+These are the commands that CI runs through `.ci/run`. `make coverage` runs `make test` with coverage instrumentation and then merges and checks the data, so the suite runs once. `make test` runs the unit testbenches under `dv/unit/`, the reference model's self-check, every top-level test with its fixed seed, including the throughput and small-job measurements of the `perf` test, and the accuracy run. The testbench is constrained-random, and its `randomize()` calls need the z3 solver. `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and their simulation. `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks that its test fails, or proves it equivalent, either because both copies elaborate to an identical netlist or with eqy. `doc/verification.rst` is the test plan.
+
+Outside CI, `make regress SEEDS=n` runs every top-level test on n fresh seeds, `make synth` synthesizes the whole top, `make pnr` lays out each unit of `PNR_UNITS` (`make pnr-<module>` one of them, `make pnr-table` the table below) and `make gls` runs the synthesized netlist. Other targets are `make accuracy` and `make accuracy-model`.
 
 ## Measured results
 
@@ -63,12 +65,17 @@ These are the commands that CI runs through `.ci/run`. `make test` runs the unit
 | bin-centred full-scale tone SQNR, lowest | 97.6 dB (power of two), 89.0 dB (144 points, precoding) | 70 dB | `make accuracy` |
 | half-bin full-scale tone SQNR, for information | 63.6 dB at 4,096 points | none | `make accuracy` |
 | Parseval ratio, Gaussian jobs | within 1 +/- 3.0e-5 | 1 +/- 3.2e-4 | `make accuracy-model` |
-| four 4,096-point FFTs and one 3,240-point IDFT, doorbell to the last record's B, 100-cycle memory | 13,935 cycles | 14,000 cycles | `make test-top` (perf) |
-| 12-point IDFT jobs with eight queued, mean interval between records | 64.5 cycles | 96 cycles | `make test-top` (perf) |
-| mix of 12- to 48-point jobs in both directions, for information | 68.5 cycles per job | none | `make test-top` (perf) |
+| four 4,096-point FFTs and one 3,240-point IDFT, doorbell to the last record's B, 100-cycle memory | 13,933 cycles | 14,000 cycles | `make test-top` (perf) |
+| 12-point IDFT jobs with eight queued, mean interval between records | 64.2 cycles | 96 cycles | `make test-top` (perf) |
+| mix of 12- to 48-point jobs in both directions, for information | 70.5 cycles per job | none | `make test-top` (perf) |
 | pass turnaround, last read to first read, every radix | 14 cycles | 15 cycles (budget of the plan) | `make test-top` (perf) |
 | gap in compute between jobs already loaded | 1 cycle | none | `make test-top` (perf) |
 | drain idle cycles inside one job, W always ready | 0 (power of two), 3 (2^a * 3^b), 11 (with 5^c) | 0 | `make test-buffers-drain` |
+| drain idle cycles between back-to-back 12-point jobs | at most 2 | 3 (drain testbench) | `make test-buffers-drain` |
+| client rate at strides 1 to 4, load and output | one beat a cycle, except the precoding drain losses above | one beat a cycle | `make test-top` (stride_rate) |
+| rate at strides of 5 or more, L-cycle memory | 8 samples per (L + 1) cycles (load), per (L + 2) cycles (output) | the specification's bound | `make test-top` (stride_rate), `make test-dma-rate` |
+| line and branch coverage, unit and top-level suites merged | 99.3 % of lines, 99.7 % of branches | 90 % | `make coverage` |
+| cover points of the test plan | 336 of 336 bins hit | every bin | `make coverage` |
 | worst setup slack after synthesis, slow corner, 1,627.6 ps clock, before placement | +249.3 ps | 0 ps or more | `make synth` |
 | cells after synthesis, including 96 SRAM macros | 484,030 | none | `make synth` |
 | area after synthesis | 90,201 um^2 | none | `make synth` |
@@ -89,18 +96,26 @@ Cells and area per unit after synthesis (`make synth`, hierarchical, so small mo
 
 The synthesis figures come from the stock OpenROAD flow with ideal clocks and no wires, and the asynchronous reset is left untimed until placement, so they are not sign-off figures. `doc/synthesis.rst` breaks cells and area down by unit. The compute stage is the largest unit (43 % of the cells), and its eight complex multipliers are the largest single item, ahead of the load and drain windows and the bank crossbars.
 
+## Layout
+
+`make pnr` takes each unit of `PNR_UNITS` through the stock OpenROAD flow on ASAP7 as the top of its own die, from one config and one SDC (`syn/pnr`), at 614.4 MHz at the WC and BC corners, with a maximum and a minimum delay on every port (`doc/synthesis.rst`). The table is `make pnr-table` over the units whose runs finished, laid out from commit 57bd713. Slack is in ps, and a runtime is the wall time of the last flow invocation on a machine shared with the test suites.
+
+LAYOUT_TABLE
+
+Of the 14 units in `PNR_UNITS`, only the rows above have finished. The buffer pool (52,701 cells with its 96 macros) passed synthesis, macro placement and the power grid, but its routability-driven global placement had not converged after 2,970 iterations (28 inflation rounds, overflow still 0.50) at 35 % utilization and was stopped. The other units were not run to the end. The parents' own glue (`ppl_fft_top`, `ppl_compute`, `ppl_butterfly`, `ppl_load`, `ppl_drain` and the modules they flatten) is not laid out, and its slack is the one from `make synth`.
+
 ## Known issues
 
-- The drain of precoding sizes loses up to 3 cycles per job (2^a * 3^b) or 11 cycles per job (with a factor of 5, worst at 2,700 points) where neighbouring outputs share banks, so such a drain moves slightly fewer than four words a cycle. A larger window and a start threshold were tried and cost more than they saved (`make test-buffers-drain`).
-- A stream of back-to-back 12-point drains leaves up to 4 idle cycles between jobs against the drain testbench's limit of 3. The case stays in `make test-buffers-drain` and is reported there as a known issue instead of a failure. It does not limit the small-job rate, which the load and the memory latency set.
-- The throughput run meets its target with 65 cycles to spare. The compute stage is busy for every cycle it can be, so more margin needs the first load or the last drain to be hidden.
+- The drain of precoding sizes loses up to 3 cycles per job (2^a * 3^b) or 11 cycles per job (with a factor of 5, worst at 2,700 points) where neighbouring outputs share banks, so such a drain moves slightly fewer than four words a cycle. A larger window and a start threshold were tried and cost more than they saved, and two insertions a cycle would save 34 cycles over all 53 sizes for about 4 % more drain cells (`make test-buffers-drain`). The top-level case `stride_rate:123` fails on it (a 3,240-point output at stride 1 takes 811 cycles for 810 beats) and is kept in `make test-top` as a listed known issue.
+- The throughput run meets its target with 67 cycles to spare. The compute stage is busy for every cycle it can be, so more margin needs the first load or the last drain to be hidden.
 - The cell count has not been reduced. The multipliers, the load and drain windows and the bank crossbars dominate it (`doc/synthesis.rst`), and none of them was replaced by a smaller structure.
-- `.ci/run` takes about 16 minutes on an eight-core machine (lint, test, elab and formal side by side, then 38 planted faults), above the ten minutes the suites without formal aim at.
-- Coverage (90 % of lines and branches with the test plan's cover points) is not built, and CI does not run it.
-- `make pnr` is not set up, and no gate-level simulation has been run.
-- The SymbiYosys proofs cover the sizes up to 128 points as bounded checks that reach past the end of each pass or job. The load and drain proofs feed a beat on every cycle, so stalls are covered only by the Verilator run of the same harnesses (`doc/formal.rst`).
-- The client-beat rate of each stride class is measured by the DMA unit test (`make test-dma`). The top-level `strides` test checks the data, the burst shapes and the untouched words between samples, but does not measure the rate.
-- No test resizes the descriptor ring between fenced jobs. The fence compares sequence numbers that only reset clears, which was checked by reading the RTL.
-- No test reaches the hold of `SAT_COUNT` at 65,535.
+- `SAT_COUNT` cannot reach its hold at 65,535 through the ports. A 4,096-point job has at most 57,344 conversions that can clamp (pass 0 never clamps), and the most found by search is about 20,700. The hold is tested in the drain unit test from an intake count near 65,535 (`make test-buffers-drain`), and the compute stage's own hold is the one line of `ppl_compute` that coverage does not reach.
+- Coverage reads 0 on a case item or `if` arm of a function that ends in `return`, and Verilator places no points in package functions, so `ppl_pkg` and `ppl_plan_pkg` are outside the figures (`doc/verification.rst`). `ppl_dma_split.sv` handles a zero stride that the descriptor check already rejects, and no test drives it.
+- The SymbiYosys proofs are bounded, except the buffer-pool ownership proof, which is by induction. Stalls in the load and drain maps are proved at 12 and 36 points only, the DMA proofs use reduced configurations, the progress bounds hold for a bus that answers within one or two cycles, and compute and drain are abstracted in the order proofs (`doc/formal.rst`).
 - The reference model's self-check allows 2 lsb instead of 1 lsb on full-scale DC and alternating-sign inputs at precoding sizes, and 1.25 lsb rms instead of 1.0 on impulses. The tighter bounds were missed by 1.05 lsb at 972 and 1,944 points and by 1.045 lsb at 1,024 points, and the figures were traced by hand through the specification's arithmetic.
-- Two planted faults of `dv/mutants/mutants.tsv` are waived (m10 and m29), each with its reason in the table. Seven more (m15, m23, m26, m32, m34, m41, m42) are proved equivalent instead of being caught by a test: m26, m32 and m34 elaborate to the same netlist as the RTL, and eqy proves the others.
+- Constrained-random draws do not reach the sizes uniformly (128 points comes up in about 20 % of free draws), so the directed sweeps `fft_sizes` and `precoding_sizes` carry every size. `make regress` found no failing seed other than `stride_rate`.
+- The layout is incomplete. Of the 14 units of `make pnr`, only those in the layout table finished, the buffer pool's global placement did not converge in its first attempt, and no global placement of the whole top was tried (`doc/synthesis.rst`).
+- `make gls` fails. The reset check passes on the synthesized top: 13 of 15 control output bits start at X, every control output is known after reset, and a register read is accepted in the first cycle after it. The job test did not pass on the netlist of commit 5cc80fd, whose drain window steered control logic from registers without reset (review table row 19). Those registers are now reset, and GLS_RESULT
+- Two deliberate test bugs survive in `dv/mutants/mutants.tsv` and are marked survives: m47 (a peak loop in `ppl_load` that runs one word too far) and m59 (a port loop in `ppl_buffer_pool_bank` that runs one port too far). Both add only out-of-range reads, which Verilator folds to zero, so no two-state test sees them, while eqy keeps them unknown (m59) or timed out partitioning `ppl_load` (m47). A load test of samples with their low three bits clear was added for m47 and does not catch it. Two more rows are waived (m10 and m29), each with its reason in the table, and 11 are proved equivalent instead of being caught by a test (m15, m23, m26, m32, m34, m41, m42, m44, m54, m58, m61).
+- `.ci/run` takes CI_TIME on an eight-core machine, above the half hour it aims at. The planted faults alone took 41 minutes at three jobs on a loaded machine, and the eqy proof of m61 takes about 13 minutes.
+
