@@ -98,9 +98,14 @@ The synthesis figures come from the stock OpenROAD flow with ideal clocks and no
 
 ## Layout
 
-`make pnr` takes each unit of `PNR_UNITS` through the stock OpenROAD flow on ASAP7 as the top of its own die, from one config and one SDC (`syn/pnr`), at 614.4 MHz at the WC and BC corners, with a maximum and a minimum delay on every port (`doc/synthesis.rst`). The table is `make pnr-table` over the units whose runs finished, laid out from commit 57bd713. Slack is in ps, and a runtime is the wall time of the last flow invocation on a machine shared with the test suites.
+`make pnr` takes each unit of `PNR_UNITS` through the stock OpenROAD flow on ASAP7 as the top of its own die, from one config and one SDC (`syn/pnr`), at 614.4 MHz at the WC and BC corners, with a maximum and a minimum delay on every port (`doc/synthesis.rst`). The table is `make pnr-table` over the units whose runs finished, laid out from commit 82b48cb. The RTL of these units has not changed since. Slack is in ps, and a runtime is the wall time of the last flow invocation on a machine shared with the test suites.
 
-LAYOUT_TABLE
+| unit | cells | area (um^2) | utilization | WC setup | WC hold | BC setup | BC hold | unrouted nets | DRC | runtime | peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| ppl_regs | 1880 | 231.3 | 23.0 % | 302.8 | 8.0 | 375.7 | 7.7 | 0 | 0 | 1:12:44 | 1.7 GB |
+| ppl_addr_gen | 3619 | 513.8 | 47.7 % | 174.4 | 9.1 | 631.6 | 4.0 | 0 | 0 | 1:26:05 | 1.9 GB |
+| ppl_plan | 2479 | 351.3 | 23.2 % | 286.2 | 22.3 | 369.6 | 14.2 | 0 | 0 | 18:56.84 | 2.3 GB |
+| ppl_completion | 6174 | 864.7 | 21.2 % | 222.1 | 17.1 | 350.4 | 7.3 | 0 | 0 | 56:33.26 | 3.3 GB |
 
 Of the 14 units in `PNR_UNITS`, only the rows above have finished. The buffer pool (52,701 cells with its 96 macros) passed synthesis, macro placement and the power grid, but its routability-driven global placement had not converged after 2,970 iterations (28 inflation rounds, overflow still 0.50) at 35 % utilization and was stopped. The other units were not run to the end. The parents' own glue (`ppl_fft_top`, `ppl_compute`, `ppl_butterfly`, `ppl_load`, `ppl_drain` and the modules they flatten) is not laid out, and its slack is the one from `make synth`.
 
@@ -115,7 +120,7 @@ Of the 14 units in `PNR_UNITS`, only the rows above have finished. The buffer po
 - The reference model's self-check allows 2 lsb instead of 1 lsb on full-scale DC and alternating-sign inputs at precoding sizes, and 1.25 lsb rms instead of 1.0 on impulses. The tighter bounds were missed by 1.05 lsb at 972 and 1,944 points and by 1.045 lsb at 1,024 points, and the figures were traced by hand through the specification's arithmetic.
 - Constrained-random draws do not reach the sizes uniformly (128 points comes up in about 20 % of free draws), so the directed sweeps `fft_sizes` and `precoding_sizes` carry every size. `make regress` found no failing seed other than `stride_rate`.
 - The layout is incomplete. Of the 14 units of `make pnr`, only those in the layout table finished, the buffer pool's global placement did not converge in its first attempt, and no global placement of the whole top was tried (`doc/synthesis.rst`).
-- `make gls` fails. The reset check passes on the synthesized top: 13 of 15 control output bits start at X, every control output is known after reset, and a register read is accepted in the first cycle after it. The job test did not pass on the netlist of commit 5cc80fd, whose drain window steered control logic from registers without reset (review table row 19). Those registers are now reset, and GLS_RESULT
+- `make gls` fails. The reset check passes on the synthesized top: 13 of 15 control output bits start at X, every control output is known after reset, and a register read is accepted in the first cycle after it. The job test did not pass on the netlist of commit 5cc80fd, whose drain window steered control logic from registers without reset (review table row 19). Those registers are now reset, but the top has not been synthesized again since, so the job test (128 and 60 points, both directions, bit-exact against the reference model) has not run on a fixed netlist. `make gls` runs outside CI: synthesis took 54 minutes on a loaded machine, and the Icarus compile and both runs 3 minutes 37 seconds in 5.3 GB. The Verilator route with Liberty cells was dropped after the flat 190 MB netlist passed 10.8 GB in Verilator.
 - Two deliberate test bugs survive in `dv/mutants/mutants.tsv` and are marked survives: m47 (a peak loop in `ppl_load` that runs one word too far) and m59 (a port loop in `ppl_buffer_pool_bank` that runs one port too far). Both add only out-of-range reads, which Verilator folds to zero, so no two-state test sees them, while eqy keeps them unknown (m59) or timed out partitioning `ppl_load` (m47). A load test of samples with their low three bits clear was added for m47 and does not catch it. Two more rows are waived (m10 and m29), each with its reason in the table, and 11 are proved equivalent instead of being caught by a test (m15, m23, m26, m32, m34, m41, m42, m44, m54, m58, m61).
 - `.ci/run` takes CI_TIME on an eight-core machine, above the half hour it aims at. The planted faults alone took 41 minutes at three jobs on a loaded machine, and the eqy proof of m61 takes about 13 minutes.
 
