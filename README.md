@@ -98,7 +98,7 @@ The synthesis figures come from the stock OpenROAD flow with ideal clocks and no
 
 ## Layout
 
-`make pnr` takes each unit of `PNR_UNITS` through the stock OpenROAD flow on ASAP7 as the top of its own die, from one config and one SDC (`syn/pnr`), at 614.4 MHz at the WC and BC corners, with a maximum and a minimum delay on every port (`doc/synthesis.rst`). The table is `make pnr-table` over the units whose runs finished, laid out from commit 82b48cb. The RTL of these units has not changed since. Slack is in ps, and a runtime is the wall time of the last flow invocation on a machine shared with the test suites.
+`make pnr` takes each unit of `PNR_UNITS` through the stock OpenROAD flow on ASAP7 as the top of its own die, from one config and one SDC (`syn/pnr`), at 614.4 MHz at the WC and BC corners, with a maximum and a minimum delay on every port (`doc/synthesis.rst`). The table is `make pnr-table` over the units whose runs finished, laid out from commit 82b48cb. The RTL of the registers, address generator, plan and completion stage has not changed since. The DMA and the drain index were laid out before the slot reuse and the first-beat launch of this release, and their current RTL has not been laid out. Slack is in ps, and a runtime is the wall time of the last flow invocation on a machine shared with the test suites.
 
 | unit | cells | area (um^2) | utilization | WC setup | WC hold | BC setup | BC hold | unrouted nets | DRC | runtime | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -106,6 +106,8 @@ The synthesis figures come from the stock OpenROAD flow with ideal clocks and no
 | ppl_addr_gen | 3619 | 513.8 | 47.7 % | 174.4 | 9.1 | 631.6 | 4.0 | 0 | 0 | 1:26:05 | 1.9 GB |
 | ppl_plan | 2479 | 351.3 | 23.2 % | 286.2 | 22.3 | 369.6 | 14.2 | 0 | 0 | 18:56.84 | 2.3 GB |
 | ppl_completion | 6174 | 864.7 | 21.2 % | 222.1 | 17.1 | 350.4 | 7.3 | 0 | 0 | 56:33.26 | 3.3 GB |
+| ppl_dma | 9167 | 1206.7 | 47.8 % | 201.3 | 4.6 | 345.6 | 1.9 | 0 | 0 | 2:14:18 | 3.2 GB |
+| ppl_drain_index | 9544 | 1387.5 | 46.0 % | 343.7 | 26.3 | 684.4 | 10.8 | 0 | 0 | 54:46.62 | 6.3 GB |
 
 Of the 14 units in `PNR_UNITS`, only the rows above have finished. The buffer pool (52,701 cells with its 96 macros) passed synthesis, macro placement and the power grid, but its routability-driven global placement had not converged after 2,970 iterations (28 inflation rounds, overflow still 0.50) at 35 % utilization and was stopped. The other units were not run to the end. The parents' own glue (`ppl_fft_top`, `ppl_compute`, `ppl_butterfly`, `ppl_load`, `ppl_drain` and the modules they flatten) is not laid out, and its slack is the one from `make synth`.
 
@@ -122,5 +124,5 @@ Of the 14 units in `PNR_UNITS`, only the rows above have finished. The buffer po
 - The layout is incomplete. Of the 14 units of `make pnr`, only those in the layout table finished, the buffer pool's global placement did not converge in its first attempt, and no global placement of the whole top was tried (`doc/synthesis.rst`).
 - `make gls` fails. The reset check passes on the synthesized top: 13 of 15 control output bits start at X, every control output is known after reset, and a register read is accepted in the first cycle after it. The job test did not pass on the netlist of commit 5cc80fd, whose drain window steered control logic from registers without reset (review table row 19). Those registers are now reset, but the top has not been synthesized again since, so the job test (128 and 60 points, both directions, bit-exact against the reference model) has not run on a fixed netlist. `make gls` runs outside CI: synthesis took 54 minutes on a loaded machine, and the Icarus compile and both runs 3 minutes 37 seconds in 5.3 GB. The Verilator route with Liberty cells was dropped after the flat 190 MB netlist passed 10.8 GB in Verilator.
 - Two deliberate test bugs survive in `dv/mutants/mutants.tsv` and are marked survives: m47 (a peak loop in `ppl_load` that runs one word too far) and m59 (a port loop in `ppl_buffer_pool_bank` that runs one port too far). Both add only out-of-range reads, which Verilator folds to zero, so no two-state test sees them, while eqy keeps them unknown (m59) or timed out partitioning `ppl_load` (m47). A load test of samples with their low three bits clear was added for m47 and does not catch it. Two more rows are waived (m10 and m29), each with its reason in the table, and 11 are proved equivalent instead of being caught by a test (m15, m23, m26, m32, m34, m41, m42, m44, m54, m58, m61).
-- `.ci/run` takes CI_TIME on an eight-core machine, above the half hour it aims at. The planted faults alone took 41 minutes at three jobs on a loaded machine, and the eqy proof of m61 takes about 13 minutes.
+- `.ci/run` took over 40 minutes on a clean clone with an empty HOME, on an eight-core machine shared with layout runs, above the half hour it aims at. Lint, elab, formal and coverage ran side by side and passed, and the 58 planted faults followed, of which the eqy proof of m61 alone takes over 10 minutes. Its time on an idle machine was not measured.
 
