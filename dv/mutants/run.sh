@@ -88,6 +88,7 @@ fi
 
 mkdir -p "$out"
 ids=()
+survivors=" "
 waived=0
 problems=0
 while IFS=$'\t' read -r id unit class file line old new test status; do
@@ -110,6 +111,7 @@ while IFS=$'\t' read -r id unit class file line old new test status; do
   done
   rm -f "$out/$id.result"
   ids+=("$id")
+  [ "${status%% *}" != survives ] || survivors="$survivors$id "
   if [ "${status%% *}" = equivalent ]; then
     prove_one "$id" "$unit" "$file" "$line" < /dev/null &
   else
@@ -124,8 +126,7 @@ failed=0
 known=0
 for id in "${ids[@]}"; do
   result=$(cut -f 2 "$out/$id.result" 2> /dev/null)
-  status=$(awk -F '\t' -v id="$id" '$1 == id { print $9 }' "$table")
-  if [ "${status%% *}" = survives ]; then
+  if [[ $survivors == *" $id "* ]]; then
     if [ "$result" = survived ]; then
       known=$((known + 1))
     else
