@@ -23,8 +23,9 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(call PNR_WORK,$(1)) -f $(FLOW_HOME)
 	DESIGN_CONFIG=$(abspath syn/pnr/config.mk) PROJECT_ROOT=$(CURDIR) NUM_CORES=$(JOBS) \
 	PNR_UNIT=$(1) $(PNR_ARGS_$(1))
 
-# the buffer pool is mostly macros, so its core is sized for their channels
-PNR_ARGS_ppl_buffer_pool = CORE_UTILIZATION=35 PLACE_DENSITY=0.50
+# the buffer pool is mostly macros, so its core is sized for their channels, and
+# routability inflation is off because it kept reverting between the macro rows
+PNR_ARGS_ppl_buffer_pool = CORE_UTILIZATION=25 PLACE_DENSITY=0.45 GPL_ROUTABILITY_DRIVEN=0
 
 # small units with wide struct ports need a die whose edge holds their pins
 PNR_PIN_BOUND = ppl_plan ppl_regs ppl_completion ppl_butterfly_cmul
