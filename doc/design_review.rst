@@ -16,7 +16,7 @@ The plan was reviewed before design work began by reviewers who had only the req
      - With every digit weighted 1 in the bank sum, the radix-4 butterflies of a 12-point job take banks {t..t+3} for t = 0, 1, 2, so no two can be issued together, and 36-, 108- and 324-point passes collide the same way.
      - high
      - The first 2-group digit weighs 8 / r_0 and every other digit 1, with the odd digits' sum supplied by the index counters. The first pass reads aligned octets, which the bijection makes conflict-free, and a radix-3 pass pairs two butterflies that differ in the top bit of d_0, which weighs 4. The microarchitecture's section on banks gives the argument for every pass type.
-     - ``make test-addr`` checks every pass of all 59 sizes exhaustively (distinct banks, each index read and written once, legs, twiddles, cycle count). ``make formal`` proves bijection and conflict freedom for the sizes up to 120 points.
+     - ``make test-addr`` checks every pass of all 59 sizes exhaustively (distinct banks, each index read and written once, legs, twiddles, cycle count). ``make formal`` proves bijection and conflict freedom for every legal size up to 128 points.
    * - 2
      - A load or drain that takes only the longest in-order run of distinct banks moves 2.25 words a cycle at 128 and 1,024 points and 2.1 at 2,916 points, below the four words of a beat.
      - medium

@@ -155,7 +155,7 @@ Ring indices are free-running 16-bit counters. The slot of index ``i`` on a ring
 
 ``ERR_STATUS.CPL_WRITE_ERR`` is set by a completion record write whose response is ``SLVERR`` or ``DECERR``. When it goes from 0 to 1, ``FIRST_INDEX`` latches the completion ring index of that record. Further failures while the bit is set do not change ``FIRST_INDEX`` but do count in ``ERR_COUNT``.
 
-Writes to ``DRING_BASE_LO``, ``DRING_BASE_HI``, ``DRING_SIZE``, ``CRING_BASE_LO``, ``CRING_BASE_HI`` and ``CRING_SIZE`` take effect only while ``CTRL.ENABLE`` is 0 and ``STATUS.IDLE`` is 1, and are ignored otherwise. A write of a ``LOG2`` value outside 1 to 12 is ignored. A write to ``DRING_SIZE`` that takes effect also clears ``DRING_PROD`` and ``DRING_CONS``. A write to ``CRING_SIZE`` that takes effect also clears ``CRING_PROD``, ``CRING_CONS`` and the engine's completion write index.
+Writes to ``DRING_BASE_LO``, ``DRING_BASE_HI``, ``DRING_SIZE``, ``CRING_BASE_LO``, ``CRING_BASE_HI`` and ``CRING_SIZE`` take effect only while ``CTRL.ENABLE`` is 0 and ``STATUS.IDLE`` is 1, and are ignored otherwise. A write of a ``LOG2`` value outside 1 to 12 is ignored. An ignored write returns ``OKAY``. A write to ``DRING_SIZE`` that takes effect also clears ``DRING_PROD`` and ``DRING_CONS``. A write to ``CRING_SIZE`` that takes effect also clears ``CRING_PROD``, ``CRING_CONS`` and the engine's completion write index.
 
 Register access rules
 ~~~~~~~~~~~~~~~~~~~~~
@@ -386,7 +386,7 @@ Every AXI4 transfer of the block has these attributes.
 
 At most eight read bursts are outstanding from AR acceptance to the last R beat, and at most eight write bursts from AW acceptance to B. W beats of a burst are not presented before that burst's AW has been presented, and bursts' W beats follow AW order. ``RREADY`` and ``BREADY`` can be low at any time. ``WSTRB`` is set only on the bytes of the job's own samples or record.
 
-Reads carry descriptor fetches and loads, and writes carry outputs and completion records. A record is one beat with every strobe set. A load reads its samples in increasing address order, and an output writes them the same way.
+Reads carry descriptor fetches and loads, and writes carry outputs and completion records. A record is one beat with every strobe set. A load reads its samples in increasing address order, and an output writes them the same way. Apart from the ordering rules of this section and of the completion ring, descriptor fetches and loads share the read channel, and outputs and records the write channel, in no fixed order.
 
 .. list-table::
    :header-rows: 1
@@ -410,7 +410,7 @@ Reads carry descriptor fetches and loads, and writes carry outputs and completio
 
 An output sets ``WSTRB`` only on the bytes of its own samples, so the words between samples are never written, and no write beat has all its strobes clear. At strides of 5 or more each sample costs a single-beat burst, so a load or an output moves at most one sample a cycle, and the eight outstanding bursts of each direction bound it further. Take a memory that presents the R beat of a burst L cycles after its AR handshake and the B of a burst L cycles after its W handshake, and that holds ``ARREADY``, ``AWREADY`` and ``WREADY`` high. While no other burst of the same direction is outstanding, the AR of load burst k + 8 is then presented at most max(8, L + 1) cycles after the AR of burst k, and the W beat of output burst k + 8 at most max(8, L + 2) cycles after the W beat of burst k. A load therefore moves at least 8 samples per (L + 1) cycles and an output at least 8 samples per (L + 2) cycles, or one sample a cycle where L is below 7. The extra cycle of a load is the AR output register, which presents a burst in the cycle after the R beat that freed its slot. An output adds the W output register, which presents each W beat one cycle after its AW at the earliest. The output rate is counted on W beats because up to eight AWs of an output can be presented before its first sample is ready.
 
-A job with ``FENCE`` set presents no read of its input on AR until the write response of every earlier job's completion record has been accepted. A fenced job that fails a descriptor check, or that follows only completed jobs, is not delayed.
+A job with ``FENCE`` set presents no read of its input on AR until the write response of every earlier job's completion record has been accepted. A fenced job that fails a descriptor check, or that follows only completed jobs, is not delayed. Jobs keep their fetch order across ring resizes, and a resize needs ``STATUS.IDLE``, so a fenced job fetched after a resize follows only completed jobs.
 
 Jobs are independent. A job's load can run before an earlier job's output has been written, and the engine gives no ordering between one job's output and a later job's input unless the later job sets ``FENCE``.
 
@@ -663,4 +663,4 @@ Reset
 
 Reset is asynchronous in assertion and is released synchronously to ``clk_i`` by the system. It clears every register to the reset value in the map, forgets every fetched descriptor and every job in flight, and frees every buffer. Buffer contents are undefined after reset. While ``rst_ni`` is low every VALID and READY output of both interfaces is low and ``irq_o`` is low, so no port accepts a transfer. The register port accepts an access in the first cycle after ``rst_ni`` rises.
 
-``rst_ni`` is ARESETn of both interfaces, so the interconnect ports attached to the block must be reset with it, as the AXI protocol requires. To reset the block alone, software first clears ``CTRL.ENABLE`` and waits for ``STATUS.IDLE``. After that no transaction is outstanding and reset loses no completed work.
+``rst_ni`` is ARESETn of both interfaces, so the interconnect ports attached to the block must be reset with it, as the AMBA AXI Protocol Specification requires in its section on reset. To reset the block alone, software first clears ``CTRL.ENABLE`` and waits for ``STATUS.IDLE``. After that no transaction is outstanding and reset loses no completed work.

@@ -144,12 +144,12 @@ Tests
      - all
      - each planted fault of ``dv/mutants/mutants.tsv`` is caught by its test or proved equivalent, except the waived rows and the rows marked survives, which the README lists
 
-``make regress SEEDS=n`` runs every top-level test on n fresh seeds outside CI and prints each failing test:seed. A seed it finds failing is added to ``TOP_CASES``. Cases in ``TOP_KNOWN_ISSUES`` fail for a reason the README lists; they are reported as known issues, and such a case that passes fails the suite, so that the list stays true.
+``make regress SEEDS=n`` runs every top-level test on n fresh seeds outside CI and prints each failing test:seed. A seed it finds failing is added to ``TOP_CASES``. Cases in ``TOP_KNOWN_ISSUES`` fail for a reason that the README lists. They are reported as known issues, and such a case that passes fails the suite, which keeps the list true.
 
 Cover points
 ------------
 
-Every cover point is a plain coverpoint or cross in ``dv/coverage/ppl_cov.sv``. Verilator's ``get_coverage()`` returns 0 and it ignores ``binsof``, so every bin is a legal case, and ``make coverage`` reads the hit counts from the merged data file. Only the top-level cases sample them.
+Every cover point is a plain coverpoint or cross in ``dv/coverage/ppl_cov.sv``. Verilator's ``get_coverage()`` returns 0 and it ignores ``binsof``, so every bin is a legal case, and ``make coverage`` reads the hit counts from the merged data file. Only the top-level cases sample them. The report counts the bins of every coverpoint as well as those of every cross, 336 in all, while the table gives only the bins of the cross where a cover point is a cross.
 
 .. list-table::
    :header-rows: 1

@@ -45,7 +45,7 @@ The interface, register map, descriptor and record layouts, and the exact arithm
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy, Python 3 with NumPy, and the OpenROAD flow in `$FLOW_HOME` for synthesis.
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys and eqy, Python 3 with NumPy, the OpenROAD flow in `$FLOW_HOME` for synthesis and layout, and Icarus Verilog for `make gls`.
 
 ```
 make -j4 --output-sync=target lint elab formal coverage
@@ -119,7 +119,7 @@ Of the 14 units in `PNR_UNITS`, only the rows above have finished. The buffer po
 - `SAT_COUNT` cannot reach its hold at 65,535 through the ports. A 4,096-point job has at most 57,344 conversions that can clamp (pass 0 never clamps), and the most found by search is about 20,700. The hold is tested in the drain unit test from an intake count near 65,535 (`make test-buffers-drain`), and the compute stage's own hold is the one line of `ppl_compute` that coverage does not reach.
 - Coverage reads 0 on a case item or `if` arm of a function that ends in `return`, and Verilator places no points in package functions, so `ppl_pkg` and `ppl_plan_pkg` are outside the figures (`doc/verification.rst`). `ppl_dma_split.sv` handles a zero stride that the descriptor check already rejects, and no test drives it.
 - The SymbiYosys proofs are bounded, except the buffer-pool ownership proof, which is by induction. Stalls in the load and drain maps are proved at 12 and 36 points only, the DMA proofs use reduced configurations, the progress bounds hold for a bus that answers within one or two cycles, and compute and drain are abstracted in the order proofs (`doc/formal.rst`).
-- The reference model's self-check allows 2 lsb instead of 1 lsb on full-scale DC and alternating-sign inputs at precoding sizes, and 1.25 lsb rms instead of 1.0 on impulses. The tighter bounds were missed by 1.05 lsb at 972 and 1,944 points and by 1.045 lsb at 1,024 points, and the figures were traced by hand through the specification's arithmetic.
+- The reference model's self-check allows 2 lsb instead of 1 lsb on full-scale DC and alternating-sign inputs at precoding sizes, and 1.25 lsb rms instead of 1.0 on impulses. The tighter bounds were missed by 1.05 lsb at 972 and 1,944 points and by 1.045 lsb at 1,024 points, and the figures were traced by hand through the specification's arithmetic (`make test-model`).
 - Constrained-random draws do not reach the sizes uniformly (128 points comes up in about 20 % of free draws), so the directed sweeps `fft_sizes` and `precoding_sizes` carry every size. `make regress` found no failing seed other than `stride_rate`.
 - The layout is incomplete. Of the 14 units of `make pnr`, only those in the layout table finished, the buffer pool's global placement did not converge in its first attempt, and no global placement of the whole top was tried (`doc/synthesis.rst`).
 - `make gls` fails. The reset check passes on the synthesized top: 13 of 15 control output bits start at X, every control output is known after reset, and a register read is accepted in the first cycle after it. The job test did not pass on the netlist of commit 5cc80fd, whose drain window steered control logic from registers without reset (review table row 19). Those registers are now reset, but the top has not been synthesized again since, so the job test (128 and 60 points, both directions, bit-exact against the reference model) has not run on a fixed netlist. `make gls` runs outside CI: synthesis took 54 minutes on a loaded machine, and the Icarus compile and both runs 3 minutes 37 seconds in 5.3 GB. The Verilator route with Liberty cells was dropped after the flat 190 MB netlist passed 10.8 GB in Verilator.
