@@ -312,32 +312,8 @@ module tb_addr;
       end else begin
         plan.passes[p].digit = info.position;
       end
-      case (info.radix)
-        2: begin
-          g = 0;
-          h = 0;
-        end
-        4: begin
-          g = 1;
-          h = 1;
-        end
-        8: begin
-          g = 2;
-          h = 2;
-        end
-        3: begin
-          g = 1;
-          h = 2;
-        end
-        default: begin
-          g = 1;
-          h = 3;
-        end
-      endcase
-      if (j.mode == ModeUnscaled) begin
-        g = 0;
-        h = (info.radix == 3) ? 1 : (info.radix == 5) ? 2 : 0;
-      end
+      g = ppl_ref_pkg::ppl_ref_model::gain_of(info.radix, int'(j.mode));
+      h = ppl_ref_pkg::ppl_ref_model::store_shift(info.radix, int'(j.mode));
       plan.passes[p].gain = g;
       plan.passes[p].store_shift = h;
     end

@@ -7,6 +7,7 @@ ADDR_SOURCES := \
   rtl/ppl_plan.sv \
   rtl/ppl_bank_map.sv \
   rtl/ppl_addr_gen.sv \
+  dv/tb/ppl_ref_pkg.sv \
   dv/unit/addr/tb_addr.sv
 
 .PHONY: test-addr

@@ -103,12 +103,7 @@ module tb_buffer_pool;
   int dst_grants = 0;
   int double_releases = 0;
 
-  function automatic void fail(string message);
-    errors++;
-    if (errors <= 20) begin
-      $display("ERROR at cycle %0d: %s", cycle, message);
-    end
-  endfunction
+  `include "buffers_tb_check.svh"
 
   function automatic int free_count();
     int count = 0;
@@ -397,13 +392,6 @@ module tb_buffer_pool;
         end
       end
     end
-  end
-
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk_i);
-    $display("ERROR watchdog expired");
-    $display("%0d passed, %0d failed", passed, failed + 1);
-    $finish;
   end
 
   task automatic run_commands();

@@ -162,13 +162,7 @@ module tb_drain;
   int most_in_flight = 0;
   size_t sizes[$];
 
-  function automatic void fail(string message);
-    errors++;
-    if (errors <= 20) begin
-      $display("ERROR at cycle %0d: %s", cycle, message);
-      $fflush();
-    end
-  endfunction
+  `include "buffers_tb_check.svh"
 
   function automatic int beats_of(job_c job);
     return job.size.n / BeatSamples;
@@ -702,46 +696,12 @@ module tb_drain;
     end
   endfunction
 
-  // cycle loop: outputs are looked at just after the falling edge, inputs change at it
-  initial begin
-    idle_inputs();
-    clear_model();
-    forever begin
-      @(negedge clk_i);
-      cycle++;
-      if (!rst_ni) begin
-        idle_inputs();
-        if (read_valid() || release_valid || wr_req_valid || wr_data_valid || result_valid ||
-            busy) begin
-          fail("outputs active during reset");
-        end
-        if (reset_cycles > 0) begin
-          reset_cycles--;
-        end else begin
-          rst_ni = 1'b1;
-        end
-      end
-      if (rst_ni) begin
-        drive();
-        #1;
-        observe();
-        handshakes();
-        if (reset_request) begin
-          #2;
-          rst_ni = 1'b0;
-          reset_request = 1'b0;
-          clear_model();
-        end
-      end
-    end
-  end
+  function automatic bit outputs_active();
+    return read_valid() || release_valid || wr_req_valid || wr_data_valid || result_valid ||
+        busy;
+  endfunction
 
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk_i);
-    $display("ERROR watchdog expired");
-    $display("%0d passed, %0d failed", passed, failed + 1);
-    $finish;
-  end
+  `include "buffers_tb_loop.svh"
 
   task automatic wait_drained();
     wait (queue.size() == 0 && inflight.size() == 0 && offered == null);

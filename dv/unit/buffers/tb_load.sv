@@ -172,12 +172,7 @@ module tb_load #(
   int worst_rows = 0;
   int worst_words = 0;
 
-  function automatic void fail(string message);
-    errors++;
-    if (errors <= 20) begin
-      $display("ERROR at cycle %0d: %s", cycle, message);
-    end
-  endfunction
+  `include "buffers_tb_check.svh"
 
   function automatic ppl_word_t widen(ppl_sample_t sample, bit inverse);
     ppl_word_t word;
@@ -657,46 +652,12 @@ module tb_load #(
     @(negedge clk_i);
   endtask
 
-  // cycle loop: outputs are looked at just after the falling edge, inputs change at it
-  initial begin
-    idle_inputs();
-    clear_model();
-    forever begin
-      @(negedge clk_i);
-      cycle++;
-      if (!rst_ni) begin
-        idle_inputs();
-        if (claim_valid || rd_req_valid || loaded_valid || token_valid || release_valid ||
-            write.lanes[0].valid || busy) begin
-          fail("outputs active during reset");
-        end
-        if (reset_cycles > 0) begin
-          reset_cycles--;
-        end else begin
-          rst_ni = 1'b1;
-        end
-      end
-      if (rst_ni) begin
-        drive();
-        #1;
-        observe();
-        handshakes();
-        if (reset_request) begin
-          #2;
-          rst_ni = 1'b0;
-          reset_request = 1'b0;
-          clear_model();
-        end
-      end
-    end
-  end
+  function automatic bit outputs_active();
+    return claim_valid || rd_req_valid || loaded_valid || token_valid || release_valid ||
+        write.lanes[0].valid || busy;
+  endfunction
 
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk_i);
-    $display("ERROR watchdog expired");
-    $display("%0d passed, %0d failed", passed, failed + 1);
-    $finish;
-  end
+  `include "buffers_tb_loop.svh"
 
   task automatic wait_drained();
     wait (to_send.size() == 0 && order.size() == 0);

@@ -6,7 +6,7 @@ DMA_TB := dv/unit/dma/dma_tb_pkg.sv dv/unit/dma/dma_axi_mem.sv dv/unit/dma/dma_t
 .PHONY: test-dma
 test-dma:
 	@mkdir -p $(DMA_BUILD)
-	verilator --binary --timing --assert --x-initial unique -Wno-fatal -O2 -j $(JOBS) $(COV_VFLAGS) --timescale 1ns/1ps \
+	verilator --binary --timing --assert --x-initial unique -Wno-fatal -O2 -j $(JOBS) $(COV_VFLAGS) --timescale 1ns/1ps -Idv/unit/dma \
 		--top-module dma_tb -Mdir $(DMA_BUILD) -o dma_tb $(DMA_RTL) $(DMA_TB) > $(DMA_BUILD)/build.log 2>&1 \
 		|| { cat $(DMA_BUILD)/build.log; exit 1; }
 	$(DMA_BUILD)/dma_tb +verilator+seed+1 +verilator+rand+reset+2 $(call cov_file,dma)
@@ -17,8 +17,9 @@ UNIT_TESTS += test-dma
 .PHONY: test-dma-rate
 test-dma-rate:
 	@mkdir -p $(DMA_BUILD)-rate
-	verilator --binary --timing --assert --x-initial unique -Wno-fatal -O2 -j $(JOBS) --timescale 1ns/1ps \
-		--top-module dma_rate_tb -Mdir $(DMA_BUILD)-rate -o dma_rate_tb $(DMA_RTL) dv/unit/dma/dma_rate_tb.sv \
+	verilator --binary --timing --assert --x-initial unique -Wno-fatal -O2 -j $(JOBS) --timescale 1ns/1ps -Idv/unit/dma \
+		--top-module dma_rate_tb -Mdir $(DMA_BUILD)-rate -o dma_rate_tb $(DMA_RTL) dv/unit/dma/dma_tb_pkg.sv \
+		dv/unit/dma/dma_rate_tb.sv \
 		> $(DMA_BUILD)-rate/build.log 2>&1 || { cat $(DMA_BUILD)-rate/build.log; exit 1; }
 	$(DMA_BUILD)-rate/dma_rate_tb +verilator+seed+1 +verilator+rand+reset+2
 

@@ -61,17 +61,7 @@ module tb_ppl_completion;
       .owed_seq_o        (owed_seq)
   );
 
-  int passed = 0;
-  int failed = 0;
-  int cycles = 0;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) passed++;
-    else begin
-      failed++;
-      if (failed < 30) $display("FAIL %s at cycle %0d", what, cycles);
-    end
-  endtask
+  `include "tb_ppl_check.svh"
 
   // the job stream in job order
   typedef struct {
@@ -158,13 +148,7 @@ module tb_ppl_completion;
   logic [15:0] cons_at_edge;
 
   always @(posedge clk) begin
-    cycles++;
-    if (cycles > MaxCycles) begin
-      failed++;
-      $display("FAIL watchdog");
-      $display("%0d passed, %0d failed", passed, failed);
-      $finish;
-    end
+    count_cycle();
     req_taken = req_valid && req_ready;
     wdata_taken = wdata_valid && wdata_ready;
     result_taken = result_valid && result_ready;

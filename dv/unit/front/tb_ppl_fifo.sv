@@ -18,9 +18,6 @@ module tb_ppl_fifo;
   logic [CountWidth-1:0] count;
 
   bit in_taken = 1'b0;
-  int passed = 0;
-  int failed = 0;
-  int cycles = 0;
   payload_t model[$];
 
   always #1 clk = !clk;
@@ -43,23 +40,11 @@ module tb_ppl_fifo;
       .count_o(count)
   );
 
-  task automatic check(input bit ok, input string what);
-    if (ok) passed++;
-    else begin
-      failed++;
-      $display("FAIL %s at cycle %0d", what, cycles);
-    end
-  endtask
+  `include "tb_ppl_check.svh"
 
   // scoreboard, sampled just before every rising edge
   always @(posedge clk) begin
-    cycles++;
-    if (cycles > MaxCycles) begin
-      $display("FAIL watchdog");
-      failed++;
-      $display("%0d passed, %0d failed", passed, failed);
-      $finish;
-    end
+    count_cycle();
     in_taken = in_valid && in_ready;
     if (rst_n) begin
       check(count == CountWidth'(model.size()), "fill level");

@@ -40,17 +40,7 @@ module tb_ppl_job_queue;
       .job_o          (job)
   );
 
-  int passed = 0;
-  int failed = 0;
-  int cycles = 0;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) passed++;
-    else begin
-      failed++;
-      if (failed < 30) $display("FAIL %s at cycle %0d", what, cycles);
-    end
-  endtask
+  `include "tb_ppl_check.svh"
 
   // independent descriptor checks
   function automatic ppl_err_e expected_error(ppl_desc_t d, bit fetch_error);
@@ -293,13 +283,7 @@ module tb_ppl_job_queue;
   bit beat_taken, job_taken, req_taken;
 
   always @(posedge clk) begin
-    cycles++;
-    if (cycles > MaxCycles) begin
-      failed++;
-      $display("FAIL watchdog");
-      $display("%0d passed, %0d failed", passed, failed);
-      $finish;
-    end
+    count_cycle();
     beat_taken = data_valid && data_ready;
     job_taken  = job_valid && job_ready;
     req_taken  = req_valid && req_ready;

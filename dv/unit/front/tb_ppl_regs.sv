@@ -42,17 +42,7 @@ module tb_ppl_regs;
       .irq_o     (irq)
   );
 
-  int passed = 0;
-  int failed = 0;
-  int cycles = 0;
-
-  task automatic check(input bit ok, input string what);
-    if (ok) passed++;
-    else begin
-      failed++;
-      if (failed < 30) $display("FAIL %s at cycle %0d", what, cycles);
-    end
-  endtask
+  `include "tb_ppl_check.svh"
 
   // reference model of the register map
   bit m_enable, m_cpl_en, m_err_en;
@@ -185,13 +175,7 @@ module tb_ppl_regs;
   logic [11:0] last_commit_addr;
 
   always @(posedge clk) begin
-    cycles++;
-    if (cycles > MaxCycles) begin
-      failed++;
-      $display("FAIL watchdog");
-      $display("%0d passed, %0d failed", passed, failed);
-      $finish;
-    end
+    count_cycle();
     aw_taken = req.aw_valid && rsp.aw_ready;
     w_taken = req.w_valid && rsp.w_ready;
     b_taken = req.b_ready && rsp.b_valid;

@@ -9,9 +9,9 @@ FRONT_RTL := \
   rtl/ppl_job_queue.sv \
   rtl/ppl_completion.sv
 FRONT_VFLAGS := --binary --timing --assert --timescale 1ns/100ps -Wno-fatal -Wno-lint \
-  --x-assign unique --x-initial unique -j 4 $(COV_VFLAGS)
+  --x-assign unique --x-initial unique -j 4 -Idv/unit/front $(COV_VFLAGS)
 
-$(FRONT_BUILD)/%/sim: dv/unit/front/tb_ppl_%.sv $(FRONT_RTL) $(COV_STAMP)
+$(FRONT_BUILD)/%/sim: dv/unit/front/tb_ppl_%.sv dv/unit/front/tb_ppl_check.svh $(FRONT_RTL) $(COV_STAMP)
 	mkdir -p $(FRONT_BUILD)/$*
 	verilator $(FRONT_VFLAGS) --top-module tb_ppl_$* -Mdir $(FRONT_BUILD)/$* -o sim \
 	  $(FRONT_RTL) $< > $(FRONT_BUILD)/$*/build.log 2>&1 || (tail -n 20 $(FRONT_BUILD)/$*/build.log; exit 1)
