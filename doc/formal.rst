@@ -283,3 +283,44 @@ Limits
 ~~~~~~
 
 The depths cover a few jobs each, so ``seq`` never wraps past 2^8 in a proof, and the progress bounds are proved only within the stated depth and at the stated environment bounds. Compute and drain are an in-order queue here, and their own order is left to the top-level tests. The queue harness never clears the descriptor ring, and its descriptors differ only in the tag.
+
+Bank routing and the load peak
+------------------------------
+
+Two harnesses check data paths whose faults can hide behind an X. A select past the end of a packed array reads X by the language rules, but Verilator reads it as zero, so a fault that only adds such a read passes every simulation. The proofs treat each X as a value the solver may choose freely in every cycle, which is how the synthesized logic can behave.
+
+``ppl_formal_pool_bank`` drives the four lane ports of one ``ppl_buffer_pool_bank`` from free inputs, with the writes on ports 0 and 2 as in ``ppl_buffer_pool``. The bank's buffer and bank number and a watched offset are captured while the reset is asserted and are free. The proof assumes that at most one valid lane addresses the bank in a cycle, which is the rule of the pool. The harness keeps the last word that a lane wrote to the watched offset. When a later lane of a read port reads that offset, the bank's read data in the next cycle must equal the kept word. Because the SRAM contents start free, this fails when a write lands on another offset, carries other data or is dropped, when a read writes, or when any other access disturbs the watched word. The SRAM is ``ppl_sram_sp`` as synthesized, 512 words of 40 bits built from the ``fakeram7_256x32`` and ``fakeram_512x8`` models in ``syn/macros``.
+
+``ppl_formal_load_peak`` runs the whole ``ppl_load`` with the default configuration of two contexts. Nothing is abstracted. Jobs of 12 points are offered at free times with a free direction. The harness answers the read requests in order with three beats each, at free times and with free sample data, and the claim, request and loaded handshakes are free. Read errors and rejected jobs do not occur. For every job the harness forms the load peak P_(-1) of the specification (section "Dynamic scaling") from the beats it sent, with the words formed as in section "Load", so Q is negated exactly for an inverse job. At every loaded handshake all beats of the job must have been sent and ``loaded_o.peak`` must equal that value.
+
+The ``.sby`` script runs ``setundef -anyseq`` right after ``proc``. ``read_slang`` turns a constant select out of range into an x constant, and without this step the ``opt_expr`` pass inside ``prep`` picks a value for it (``a | x`` becomes all ones, and a multiplexer with an x select takes its first input). SymbiYosys replaces only the x bits that are left after the script with free values.
+
+.. list-table::
+   :header-rows: 1
+
+   * - task
+     - property
+     - depth in cycles
+     - CPU time
+   * - ``pool_bank``
+     - a read of the watched offset returns the last word written to it
+     - 8
+     - 16 s
+   * - ``load_peak``
+     - the peak of every loaded job equals the reference peak of its beats
+     - 20
+     - 78 s
+   * - ``load_peak_cover``
+     - the second job is loaded with a nonzero peak
+     - reached at step 19 of 20
+     - 61 s
+
+All three tasks run with ``smtbmc bitwuzla``. The first job can be loaded at step 16 at the earliest and the second at step 19, so the peak proof covers two jobs in the two contexts. The CPU times were measured on the shared machine under load. The load tasks write their counterexample through ``yosys sim`` (``vcd_sim``), because smtbmc takes minutes to dump a trace of the whole load.
+
+These proofs were shown to fail on the planted faults m59 and m47 of ``dv/mutants/mutants.tsv``, whose port and beat loops run one step past the end of their packed arrays. ``pool_bank`` fails at step 3 and ``load_peak`` at step 16, and both pass on the unchanged RTL.
+
+``ppl_formal_data_tb`` runs both harnesses under Verilator with the concurrent assertions of the harnesses and of ``ppl_load`` enabled. The bank harness gets 20,000 cycles of random lane traffic with offsets below 4, so that reads of the watched offset follow writes to it. The load harness gets 20 runs of 1,000 cycles from reset at three paces, with full-scale, small and random samples. A harness fails when it counts an assertion failure, or when it checked no read of the watched offset or loaded no forward or no inverse job. The planted faults above pass this simulation, because Verilator reads the extra word as zero.
+
+``make -f dv/formal/data.mk formal-data`` runs the three tasks with two jobs and then the simulation, and ``make formal`` includes it. One task runs as ``make -f dv/formal/data.mk formal-data-load_peak``, and the simulation alone as ``formal-data-sim``. Logs and counterexamples go to ``build/formal-data``.
+
+The peak proof uses one size and no read errors, so the peak of a failed job and the load maps of larger sizes are left to ``make test-buffers-load``. The bank proof checks one bank alone, and the lane registers and read return of ``ppl_buffer_pool`` are left to ``make test-buffers-pool``.

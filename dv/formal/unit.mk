@@ -79,3 +79,5 @@ formal-sim:
 		status=$$?; cat $(FORMAL_BUILD)/sim/run.log; test $$status -eq 0 && \
 		grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(FORMAL_BUILD)/sim/run.log | tail -n 1 | \
 		grep -Eq '^[0-9]+ passed, 0 failed$$'
+
+include $(FORMAL_DIR)/data.mk

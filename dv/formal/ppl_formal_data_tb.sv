@@ -1,0 +1,165 @@
+module ppl_formal_data_tb;
+
+  import ppl_pkg::*;
+
+  localparam int unsigned BankCycles = 20000;
+  localparam int unsigned LoadRuns = 20;
+  localparam int unsigned LoadCycles = 1000;
+  localparam int unsigned NumPoolPorts = 4;
+  localparam int unsigned Seed = 1;
+  // few offsets, so that reads of the watched offset follow writes to it
+  localparam int unsigned OffsetRange = 4;
+
+  logic clk;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // pool bank
+  /* verilator lint_off SYNCASYNCNET */
+  logic                         bank_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  logic      [ BufferWidth-1:0] bank_buffer;
+  logic      [   BankWidth-1:0] bank_index;
+  logic      [ OffsetWidth-1:0] watch;
+  ppl_port_t [NumPoolPorts-1:0] ports;
+
+  ppl_formal_pool_bank u_pool_bank (
+      .clk_i   (clk),
+      .rst_ni  (bank_rst_n),
+      .buffer_i(bank_buffer),
+      .bank_i  (bank_index),
+      .watch_i (watch),
+      .ports_i (ports)
+  );
+
+  // lanes that miss this bank, and at most one that hits it
+  task automatic drive_ports();
+    int target;
+    target = $urandom % (NumPoolPorts * NumLanes * 2);
+    for (int p = 0; p < NumPoolPorts; p++) begin
+      ports[p].buffer = ($urandom % 2 == 0) ? bank_buffer : BufferWidth'($urandom);
+      for (int l = 0; l < NumLanes; l++) begin
+        ports[p].lanes[l].valid  = $urandom % 2 == 0;
+        ports[p].lanes[l].offset = OffsetWidth'($urandom % OffsetRange);
+        ports[p].lanes[l].data   = {WordWidth'($urandom), WordWidth'($urandom)};
+        if (p * NumLanes + l == target) begin
+          ports[p].buffer = bank_buffer;
+          ports[p].lanes[l].valid = 1'b1;
+          ports[p].lanes[l].bank = bank_index;
+        end else begin
+          ports[p].lanes[l].bank = bank_index + BankWidth'(1 + $urandom % (NumBanks - 1));
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    void'($urandom(Seed));
+    bank_rst_n  = 1'b0;
+    bank_buffer = BufferWidth'($urandom);
+    bank_index  = BankWidth'($urandom);
+    watch       = OffsetWidth'($urandom % OffsetRange);
+    ports       = '0;
+    repeat (2) @(negedge clk);
+    bank_rst_n = 1'b1;
+    repeat (BankCycles) begin
+      drive_ports();
+      @(negedge clk);
+    end
+  end
+
+  // load peak
+  /* verilator lint_off SYNCASYNCNET */
+  logic                   load_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  logic                   new_job;
+  logic                   inverse;
+  logic                   req_ready;
+  logic                   beat_go;
+  logic [  DataWidth-1:0] beat_data;
+  logic                   claim_ready;
+  logic [BufferWidth-1:0] claim_buffer;
+  logic                   loaded_ready;
+
+  ppl_formal_load_peak u_load_peak (
+      .clk_i         (clk),
+      .rst_ni        (load_rst_n),
+      .new_i         (new_job),
+      .inverse_i     (inverse),
+      .req_ready_i   (req_ready),
+      .beat_go_i     (beat_go),
+      .beat_data_i   (beat_data),
+      .claim_ready_i (claim_ready),
+      .claim_buffer_i(claim_buffer),
+      .loaded_ready_i(loaded_ready)
+  );
+
+  // full-scale and small samples besides random ones
+  function automatic logic [SampleWidth-1:0] random_sample();
+    case ($urandom % 4)
+      0: return SampleWidth'(16'h8000);
+      1: return SampleWidth'(16'h7fff);
+      2: return SampleWidth'($urandom % 8) - SampleWidth'(4);
+      default: return SampleWidth'($urandom);
+    endcase
+  endfunction
+
+  task automatic drive_load(int unsigned pace);
+    new_job   = $urandom % 4 == 0;
+    inverse   = $urandom % 2 == 0;
+    req_ready = $urandom % pace == 0;
+    beat_go   = $urandom % pace == 0;
+    for (int k = 0; k < DataWidth / SampleWidth; k++) begin
+      beat_data[k*SampleWidth+:SampleWidth] = random_sample();
+    end
+    claim_ready  = $urandom % pace == 0;
+    claim_buffer = BufferWidth'($urandom);
+    loaded_ready = $urandom % pace == 0;
+  endtask
+
+  initial begin
+    load_rst_n = 1'b0;
+    new_job = 1'b0;
+    inverse = 1'b0;
+    req_ready = 1'b0;
+    beat_go = 1'b0;
+    beat_data = '0;
+    claim_ready = 1'b0;
+    claim_buffer = '0;
+    loaded_ready = 1'b0;
+    for (int run = 0; run < LoadRuns; run++) begin
+      load_rst_n = 1'b0;
+      repeat (2) @(negedge clk);
+      load_rst_n = 1'b1;
+      repeat (LoadCycles) begin
+        drive_load(1 + run % 3);
+        @(negedge clk);
+      end
+    end
+  end
+
+  // one result per harness
+  initial begin
+    int passed;
+    int failed;
+
+    #(10 * (BankCycles + LoadRuns * (LoadCycles + 2) + 10));
+    passed = 0;
+    failed = 0;
+    if (u_pool_bank.failures == 0 && u_pool_bank.checks != 0) passed++;
+    else failed++;
+    $display("pool bank: %0d assertion failures, %0d reads of the watched offset checked",
+             u_pool_bank.failures, u_pool_bank.checks);
+    if (u_load_peak.failures == 0 && u_load_peak.jobs != 0 && u_load_peak.inverse_jobs != 0)
+      passed++;
+    else failed++;
+    $display("load peak: %0d assertion failures, %0d jobs loaded, %0d of them inverse",
+             u_load_peak.failures, u_load_peak.jobs, u_load_peak.inverse_jobs);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
