@@ -51,7 +51,7 @@ The channel structs are type parameters of ``ppl_fft_top``. The defaults in ``pp
 Register map
 ------------
 
-Registers are 32 bits wide at 4-byte aligned offsets. Bytes whose ``WSTRB`` bit is clear are not written. Reserved bits read as zero and ignore writes. A read or write of an offset not listed returns ``SLVERR``, a write there has no effect and a read there returns zero. Writes to read-only registers return ``OKAY`` and have no effect.
+Registers are 32 bits wide at 4-byte aligned offsets. Bytes whose ``WSTRB`` bit is clear are not written, so a write with every ``WSTRB`` bit clear changes no register and clears no status bit, and it is answered like any other write to its offset. Reserved bits read as zero and ignore writes. A read or write of an offset not listed returns ``SLVERR``, a write there has no effect and a read there returns zero. Writes to read-only registers return ``OKAY`` and have no effect.
 
 .. list-table::
    :header-rows: 1
@@ -147,7 +147,7 @@ Registers are 32 bits wide at 4-byte aligned offsets. Bytes whose ``WSTRB`` bit 
      - 0
      - [15:0] failed record writes since reset, wrapping
 
-Ring indices are free-running 16-bit counters. The slot of index ``i`` on a ring of 2^LOG2 entries is ``i mod 2^LOG2``. Index arithmetic is modulo 2^16.
+Ring indices are free-running 16-bit counters. The slot of index ``i`` on a ring of 2^LOG2 entries is ``i mod 2^LOG2``. Index arithmetic is modulo 2^16. Each byte of ``DRING_PROD`` and ``CRING_CONS`` takes effect on its own, so software must write both bytes of an index in one access.
 
 ``STATUS.BUSY`` is set while any fetched descriptor has not yet had its completion record's write response, or a descriptor fetch is outstanding. ``STATUS.IDLE`` is set while ``BUSY`` is clear and no AXI4 transaction of the block is outstanding.
 
@@ -155,12 +155,12 @@ Ring indices are free-running 16-bit counters. The slot of index ``i`` on a ring
 
 ``ERR_STATUS.CPL_WRITE_ERR`` is set by a completion record write whose response is ``SLVERR`` or ``DECERR``. When it goes from 0 to 1, ``FIRST_INDEX`` latches the completion ring index of that record. Further failures while the bit is set do not change ``FIRST_INDEX`` but do count in ``ERR_COUNT``.
 
-Writes to ``DRING_BASE_LO``, ``DRING_BASE_HI``, ``DRING_SIZE``, ``CRING_BASE_LO``, ``CRING_BASE_HI`` and ``CRING_SIZE`` take effect only while ``CTRL.ENABLE`` is 0 and ``STATUS.IDLE`` is 1, and are ignored otherwise. A write of a ``LOG2`` value outside 1 to 12 is ignored. An ignored write returns ``OKAY``. A write to ``DRING_SIZE`` that takes effect also clears ``DRING_PROD`` and ``DRING_CONS``. A write to ``CRING_SIZE`` that takes effect also clears ``CRING_PROD``, ``CRING_CONS`` and the engine's completion write index.
+Writes to ``DRING_BASE_LO``, ``DRING_BASE_HI``, ``DRING_SIZE``, ``CRING_BASE_LO``, ``CRING_BASE_HI`` and ``CRING_SIZE`` take effect only while ``CTRL.ENABLE`` is 0 and ``STATUS.IDLE`` is 1, and are ignored otherwise. A write of a ``LOG2`` value outside 1 to 12 is ignored, and so is a write to ``DRING_SIZE`` or ``CRING_SIZE`` with ``WSTRB[0]`` clear. An ignored write returns ``OKAY``. A write to ``DRING_SIZE`` that takes effect also clears ``DRING_PROD`` and ``DRING_CONS``. A write to ``CRING_SIZE`` that takes effect also clears ``CRING_PROD``, ``CRING_CONS`` and the engine's completion write index.
 
 Register access rules
 ~~~~~~~~~~~~~~~~~~~~~
 
-The slave handles one write and one read at a time. It accepts AW and W in either order or together and answers with B once both have arrived. Reads and writes are independent. A read that is accepted in the same cycle as a write to the same register returns the value before the write. ``ARREADY``, ``AWREADY`` and ``WREADY`` are high in the first cycle after reset when no access is pending.
+The slave handles one write and one read at a time. It accepts AW and W in either order or together and answers with B once both have arrived. Reads and writes are independent. A read that is accepted in the same cycle as a write to the same register returns the value before the write. In the same way, a read returns the value before a hardware update of ``DRING_CONS``, ``CRING_PROD``, ``STATUS``, ``IRQ_STATUS``, ``ERR_STATUS`` or ``ERR_COUNT`` made in the cycle in which the read is accepted, and the next read returns the updated value. ``ARREADY``, ``AWREADY`` and ``WREADY`` are high in the first cycle after reset when no access is pending.
 
 Where a software write and a hardware update meet on one register in the same cycle:
 
@@ -174,16 +174,16 @@ Where a software write and a hardware update meet on one register in the same cy
    * - ``ERR_STATUS.FIRST_INDEX``
      - a failure in the same cycle as the write that clears ``CPL_WRITE_ERR`` leaves the bit set and latches the new index
    * - ``DRING_PROD``
-     - the written value is used from the next cycle, a fetch decided in that cycle uses the old value
+     - fetch decisions use the written value from the second cycle after the one in which the write's B is first presented, and earlier decisions use the old value
    * - ``CRING_CONS``
      - the written value is used from the next cycle, a record write decided in that cycle uses the old value
    * - ``CTRL.ENABLE`` cleared
-     - no new descriptor fetch is issued, a fetch already issued completes, and every fetched descriptor runs to its completion record
+     - no descriptor fetch is decided after the clock edge at which the write's B is first presented. A fetch decided in the cycle before that edge is still issued, a fetch already issued completes, and every fetched descriptor runs to its completion record
 
 Descriptor ring
 ---------------
 
-While ``CTRL.ENABLE`` is 1 and the fetch index differs from ``DRING_PROD``, the engine fetches descriptors from ``DRING_BASE + 32 * (index mod 2^LOG2)``. It fetches up to eight descriptors in one burst, never past the end of the ring in one burst, and keeps at most eight fetched descriptors that have not yet entered the load stage. ``DRING_CONS`` advances when a descriptor's data has arrived, after which software can reuse its slot. The engine treats every index from ``DRING_CONS`` up to ``DRING_PROD`` as posted, so software must keep ``DRING_PROD - DRING_CONS`` at or below the ring size. If it does not, the engine fetches slots as it finds them.
+While ``CTRL.ENABLE`` is 1 and the fetch index differs from ``DRING_PROD``, the engine fetches descriptors from ``DRING_BASE + 32 * (index mod 2^LOG2)``. It fetches up to eight descriptors in one burst, never past the end of the ring in one burst, and keeps at most eight fetched descriptors that have not yet entered the load stage. ``DRING_CONS`` advances when a descriptor's data has arrived, after which software can reuse its slot. The engine treats every index from its fetch index up to ``DRING_PROD`` as posted, where the fetch index is ``DRING_CONS`` plus the descriptors of fetches still under way, and it does not compare ``DRING_PROD`` with the ring size. Software must therefore only advance ``DRING_PROD`` and must keep ``DRING_PROD - DRING_CONS`` at or below the ring size. A ``DRING_PROD`` further ahead makes the engine fetch a slot once on every lap, with whatever the slot holds at that time. A ``DRING_PROD`` behind the fetch index counts as (``DRING_PROD`` - fetch index) mod 2^16 posted descriptors, which the engine fetches lap after lap until its fetch index reaches ``DRING_PROD``.
 
 Descriptor layout
 ~~~~~~~~~~~~~~~~~
@@ -310,7 +310,7 @@ Errors found later carry codes 7 (``LOAD``, an R error during the load) and 8 (`
 Completion ring
 ---------------
 
-The engine writes one record per descriptor, in descriptor order. Record ``c`` (the ``c``-th record since the completion ring was last cleared) goes to ``CRING_BASE + 16 * (c mod 2^LOG2)``. The engine does not start a record write while ``c - CRING_CONS`` is at or above the ring size, so a full ring stalls completion and, behind it, the whole engine. A record is written only after every write response of its job's output has returned.
+The engine writes one record per descriptor, in descriptor order. Record ``c`` (the ``c``-th record since the completion ring was last cleared) goes to ``CRING_BASE + 16 * (c mod 2^LOG2)``. The engine does not start a record write while ``c - CRING_CONS`` is at or above the ring size, so a full ring stalls completion and, behind it, the whole engine. ``CRING_CONS`` is compared with ``c`` alone and not with ``CRING_PROD``. A ``CRING_CONS`` ahead of ``c``, or more than the ring size behind it, therefore makes the ring count as full until software writes a value in range, and a ``CRING_CONS`` ahead of ``CRING_PROD`` lets the engine write records into slots whose earlier records have not yet had their write response. Software must keep ``CRING_PROD - CRING_CONS`` between 0 and the ring size. A record is written only after every write response of its job's output has returned.
 
 Record layout
 ~~~~~~~~~~~~~

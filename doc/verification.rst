@@ -55,7 +55,7 @@ Tests
      - ``ppl_dma`` gather and scatter at every stride class with random client and bus timing, bus errors, burst rules and the client-beat rate of each stride class
    * - ``test-front``
      - unit
-     - ``ppl_fifo``, ``ppl_regs``, ``ppl_job_queue`` and ``ppl_completion``, each against its own model, with two seeds
+     - ``ppl_fifo``, ``ppl_regs``, ``ppl_job_queue`` and ``ppl_completion``, each against its own model, with two seeds, and directed register and ring races: writes without strobes, one-byte index writes, reads at a status update, ``ENABLE`` cleared at a fetch decision, the first fetch after a doorbell, ``DRING_PROD`` past the ring size or behind the fetch index, and ``CRING_CONS`` out of range
    * - ``test-parts``
      - unit
      - ``ppl_bfp_range``, ``ppl_bfp_out_shift`` and ``ppl_drain_peak`` against the rules of the specification

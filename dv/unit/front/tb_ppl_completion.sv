@@ -365,6 +365,46 @@ module tb_ppl_completion;
     cons_lag  = 0;
     wait_idle();
 
+    // CRING_CONS ahead of the write index, far behind it, and ahead of CRING_PROD
+    begin
+      logic [15:0] c;
+      set_ring(2);
+      auto_cons = 0;
+      make_jobs(16);
+      repeat (300) @(negedge clk);
+      c = m_write;
+      check(c == 16'd4 && m_prod == 16'd4, $sformatf("four records fill four slots (%0d)", c));
+      cfg.cring_cons = c + 16'd1;
+      repeat (300) @(negedge clk);
+      check(m_write == c, $sformatf("CRING_CONS ahead of the write index: full (%0d)", m_write));
+      cfg.cring_cons = c - 16'd5;
+      repeat (300) @(negedge clk);
+      check(m_write == c, $sformatf("CRING_CONS five behind a ring of four: full (%0d)", m_write));
+      cfg.cring_cons = c - 16'd3;
+      repeat (300) @(negedge clk);
+      check(m_write == c + 16'd1, $sformatf("one free slot, one record (%0d)", m_write - c));
+
+      done_latency_min = 200;
+      done_latency_max = 220;
+      cfg.cring_cons   = m_write;
+      repeat (60) @(negedge clk);
+      c = m_write;
+      check(c == 16'd9 && m_prod == 16'd5, $sformatf(
+            "records 5 to 8 unanswered (%0d, %0d)", c, m_prod));
+      cfg.cring_cons = c;
+      repeat (60) @(negedge clk);
+      check(m_write == c + 16'd4 && m_prod == 16'd5, $sformatf(
+            "CRING_CONS ahead of CRING_PROD frees four slots (%0d records, CRING_PROD %0d)",
+            m_write,
+            m_prod
+            ));
+      for (int guard = 0; guard < 2000 && m_prod != m_write; guard++) @(negedge clk);
+      done_latency_min = 1;
+      done_latency_max = 30;
+      auto_cons = 1;
+      wait_idle();
+    end
+
     // fast bus, back to back records
     set_ring(6);
     ready_percent = 100;

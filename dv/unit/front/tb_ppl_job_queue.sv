@@ -1,7 +1,7 @@
 module tb_ppl_job_queue;
   import ppl_pkg::*;
 
-  localparam int unsigned MaxCycles = 400_000;
+  localparam int unsigned MaxCycles = 1_200_000;
   localparam longint AddrLimit = 64'd1 << 40;
 
   logic clk = 1'b0;
@@ -169,6 +169,9 @@ module tb_ppl_job_queue;
   fetch_t in_flight[$];
   bit pending_discard;
 
+  // software breaks the posting rule on purpose
+  bit overposted = 0;
+
   function automatic int ring_size();
     return 1 << cfg.dring_log2;
   endfunction
@@ -264,7 +267,7 @@ module tb_ppl_job_queue;
     if (!discard) begin
       check(
           int'(16'(posted - model_fetch)) >= count &&
-                int'(16'(posted - model_fetch)) <= ring_size(),
+                (overposted || int'(16'(posted - model_fetch)) <= ring_size()),
           "fetch only of posted descriptors");
       check(first_slot == int'(model_fetch) % ring_size(), $sformatf(
             "fetch starts at the next index (slot %0d, expected %0d)",
@@ -281,6 +284,20 @@ module tb_ppl_job_queue;
   endtask
 
   bit beat_taken, job_taken, req_taken;
+  bit req_before = 0;
+  int requests = 0;
+  int last_request_cycle = 0;
+  int jobs_taken = 0;
+
+  // request rises, stamped with the edge that raised them
+  always @(posedge clk) begin
+    #0.1;
+    if (rst_n && req_valid && !req_before) begin
+      requests++;
+      last_request_cycle = cycles;
+    end
+    req_before = req_valid;
+  end
 
   always @(posedge clk) begin
     count_cycle();
@@ -355,6 +372,7 @@ module tb_ppl_job_queue;
           end
         end
         reserved--;
+        jobs_taken++;
       end
     end
   end
@@ -518,6 +536,101 @@ module tb_ppl_job_queue;
     end
     cfg.enable = 1'b1;
     wait_drained();
+
+    // ENABLE cleared in the cycle of a fetch decision
+    begin
+      int raced = 0;
+      ready_percent = 100;
+      gap_percent = 0;
+      latency_min = 2;
+      latency_max = 10;
+      job_ready_percent = 100;
+      for (int run = 0; run < 24; run++) begin
+        int hold, requests_before, stop_cycle;
+        bit same_cycle;
+        logic [15:0] fetched;
+        hold = run / 2;
+        ready_percent = run[0] ? 100 : 30;
+        setup_ring(4);
+        cfg.enable = 1'b0;
+        post(12);
+        repeat (5) @(negedge clk);
+        requests_before = requests;
+        cfg.enable = 1'b1;
+        repeat (hold) @(negedge clk);
+        cfg.enable = 1'b0;
+        stop_cycle = cycles;
+        same_cycle = requests != requests_before && last_request_cycle == stop_cycle;
+        if (same_cycle) raced++;
+        repeat (150) @(negedge clk);
+        check(requests == requests_before || last_request_cycle <= stop_cycle, $sformatf(
+              "no fetch decided after ENABLE cleared (hold %0d)", hold));
+        check(in_flight.size() == 0 && expected.size() == 0 && !busy, $sformatf(
+              "fetched descriptors run out while disabled (hold %0d)", hold));
+        fetched = model_fetch;
+        check(dring_cons == fetched && model_cons == fetched, $sformatf(
+              "DRING_CONS %0d counts the fetch of the last cycle (%0d)", dring_cons, fetched));
+        if (same_cycle)
+          check(fetched != 0, $sformatf("fetch decided with the clear is issued (hold %0d)", hold));
+        cfg.enable = 1'b1;
+        wait_drained();
+      end
+      check(raced > 0, $sformatf("ENABLE cleared in the cycle of a fetch decision (%0d)", raced));
+      $display("ENABLE cleared in the cycle of a fetch decision in %0d of 24 runs", raced);
+    end
+
+    // the first fetch decision that sees a new DRING_PROD
+    setup_ring(4);
+    repeat (20) @(negedge clk);
+    for (int k = 0; k < 8; k++) begin
+      int requests_before, write_cycle;
+      requests_before = requests;
+      write_cycle = cycles;
+      post(1 + k);
+      for (int step = 0; step < 8 && requests == requests_before; step++) @(negedge clk);
+      check(requests != requests_before && cycles == write_cycle + 3, $sformatf(
+            "DRING_PROD used from the second cycle after the write (request %0d cycles after)",
+            cycles - write_cycle
+            ));
+      wait_drained();
+      repeat (5) @(negedge clk);
+    end
+
+    // DRING_PROD more than the ring size ahead, then behind the fetch index
+    begin
+      int requests_before, jobs_before;
+      setup_ring(3);
+      cfg.enable = 1'b0;
+      for (int k = 0; k < 8; k++) ring[k] = random_descriptor();
+      overposted = 1;
+      posted = 16'd13;
+      cfg.dring_prod = posted;
+      cfg.enable = 1'b1;
+      wait_drained();
+      check(model_cons == 16'd13 && dring_cons == 16'd13, $sformatf(
+            "13 descriptors from 8 slots (%0d)", dring_cons));
+      posted = 16'd12;
+      jobs_before = jobs_taken;
+      cfg.dring_prod = posted;
+      for (int guard = 0; guard < 400_000 && (model_cons != posted || busy); guard++) begin
+        @(negedge clk);
+      end
+      check(jobs_taken - jobs_before == 65535 && dring_cons == 16'd12 && expected.size() == 0,
+            $sformatf(
+            "DRING_PROD behind the fetch index posts 65,535 descriptors (%0d, DRING_CONS %0d)",
+            jobs_taken - jobs_before,
+            dring_cons
+            ));
+      requests_before = requests;
+      repeat (200) @(negedge clk);
+      check(requests == requests_before && dring_cons == 16'd12, "fetch stops at DRING_PROD");
+      overposted = 0;
+    end
+    ready_percent = 60;
+    gap_percent = 30;
+    latency_min = 2;
+    latency_max = 40;
+    job_ready_percent = 70;
 
     // big ring, slow consumer
     setup_ring(12);

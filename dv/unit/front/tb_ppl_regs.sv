@@ -173,6 +173,10 @@ module tb_ppl_regs;
   int writes_done = 0;
   logic [11:0] ar_addr_at_edge;
   logic [11:0] last_commit_addr;
+  logic [31:0] last_rdata;
+  logic [1:0] last_rresp, last_bresp;
+  int dring_clears = 0;
+  int cring_clears = 0;
 
   always @(posedge clk) begin
     count_cycle();
@@ -190,6 +194,7 @@ module tb_ppl_regs;
       if (b_taken) begin
         check(b_expected.size() != 0, "B without a write");
         if (b_expected.size() != 0) check(rsp.b_resp == b_expected.pop_front(), "B response");
+        last_bresp = rsp.b_resp;
         writes_done++;
       end
       if (r_taken) begin
@@ -200,6 +205,8 @@ module tb_ppl_regs;
           check(rsp.r.resp == e.resp, "R response");
           check(rsp.r.data == e.data, $sformatf("R data %h expected %h", rsp.r.data, e.data));
         end
+        last_rdata = rsp.r.data;
+        last_rresp = rsp.r.resp;
         reads_done++;
       end
     end
@@ -240,6 +247,8 @@ module tb_ppl_regs;
         end
       end
       model_hardware(status_at_edge);
+      if (cfg.dring_clear) dring_clears++;
+      if (cfg.cring_clear) cring_clears++;
 
       check(cfg.enable == m_enable, "cfg enable");
       check(cfg.dring_base == m_dring_base && cfg.cring_base == m_cring_base, "cfg bases");
@@ -320,21 +329,61 @@ module tb_ppl_regs;
     while (reads_done < target) @(negedge clk);
   endtask
 
-  // hardware side of the status port
+  // hardware side of the status port, left alone while a directed check drives it
   int pulse_percent = 0;
+  bit status_hold = 0;
 
   initial begin
     status = '0;
     status.idle = 1'b1;
     forever begin
       @(negedge clk);
-      status.cpl_done = rst_n && ($urandom_range(99) < pulse_percent);
-      status.cpl_error = status.cpl_done && ($urandom_range(2) == 0);
-      status.cpl_error_index = 16'($urandom);
-      if ($urandom_range(15) == 0) status.dring_cons = 16'($urandom);
-      if ($urandom_range(15) == 0) status.cring_prod = 16'($urandom);
+      if (!status_hold) begin
+        status.cpl_done = rst_n && ($urandom_range(99) < pulse_percent);
+        status.cpl_error = status.cpl_done && ($urandom_range(2) == 0);
+        status.cpl_error_index = 16'($urandom);
+        if ($urandom_range(15) == 0) status.dring_cons = 16'($urandom);
+        if ($urandom_range(15) == 0) status.cring_prod = 16'($urandom);
+      end
     end
   end
+
+  task automatic expect_read(logic [11:0] addr, logic [31:0] value, string what);
+    read(addr, 0);
+    check(last_rresp == RespOkay && last_rdata == value, $sformatf(
+          "%s: read 0x%08h, expected 0x%08h", what, last_rdata, value));
+  endtask
+
+  task automatic expect_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb, string what);
+    write(addr, data, strb);
+    check(last_bresp == RespOkay, $sformatf("%s: OKAY", what));
+  endtask
+
+  // The AR handshake and a hardware update share one edge. A pulse is sampled by that edge, and
+  // a field from another unit's register changes just after it, as that register would.
+  task automatic read_at_update(logic [11:0] addr, ppl_regs_status_t after, bit pulse);
+    int target = reads_done + 1;
+    @(negedge clk);
+    req.ar_valid = 1'b1;
+    req.ar.addr  = addr;
+    if (pulse) begin
+      status.cpl_done = after.cpl_done;
+      status.cpl_error = after.cpl_error;
+      status.cpl_error_index = after.cpl_error_index;
+    end
+    @(posedge clk);
+    #0.1;
+    check(ar_taken, "read taken at the update edge");
+    if (pulse) begin
+      status.cpl_done  = 1'b0;
+      status.cpl_error = 1'b0;
+    end else begin
+      status = after;
+    end
+    @(negedge clk);
+    req.ar_valid = 1'b0;
+    while (reads_done < target) @(negedge clk);
+  endtask
 
   localparam logic [11:0] Mapped[17] = '{
       12'h000,
@@ -482,6 +531,113 @@ module tb_ppl_regs;
     write(12'h050, 32'h2);
     read(12'h050);
     read(12'h058);
+
+    // writes with every strobe clear
+    begin
+      logic [31:0] size_word, cring_size_word;
+      int clears;
+      status.idle = 1'b1;
+      status.busy = 1'b0;
+      write(12'h008, 32'h0);
+      write(12'h01C, 32'h0000_0105);
+      write(12'h040, 32'h0000_0203);
+      read(12'h018, 0);
+      size_word = last_rdata;
+      read(12'h038, 0);
+      cring_size_word = last_rdata;
+      clears = dring_clears + cring_clears;
+      expect_write(12'h018, 32'h0000_0005, 4'b0000, "DRING_SIZE without strobes");
+      expect_write(12'h038, 32'h0000_0005, 4'b0000, "CRING_SIZE without strobes");
+      expect_write(12'h01C, 32'h0000_FFFF, 4'b0000, "DRING_PROD without strobes");
+      expect_write(12'h040, 32'h0000_FFFF, 4'b0000, "CRING_CONS without strobes");
+      expect_write(12'h008, 32'h0000_0007, 4'b0000, "CTRL without strobes");
+      check(dring_clears + cring_clears == clears, "no index cleared without strobes");
+      expect_read(12'h018, size_word, "DRING_SIZE kept");
+      expect_read(12'h038, cring_size_word, "CRING_SIZE kept");
+      expect_read(12'h01C, 32'h0000_0105, "DRING_PROD kept");
+      expect_read(12'h040, 32'h0000_0203, "CRING_CONS kept");
+      expect_read(12'h008, 32'h0000_0000, "CTRL kept");
+      expect_write(12'h018, 32'h0000_AA05, 4'b1110, "DRING_SIZE without byte 0");
+      expect_read(12'h018, size_word, "DRING_SIZE kept without byte 0");
+      expect_read(12'h01C, 32'h0000_0105, "DRING_PROD kept without byte 0");
+      check(dring_clears + cring_clears == clears, "no index cleared without byte 0");
+
+      // each byte of an index alone
+      expect_write(12'h01C, 32'h0000_AA77, 4'b0001, "DRING_PROD byte 0");
+      expect_read(12'h01C, 32'h0000_0177, "DRING_PROD byte 0 alone");
+      expect_write(12'h040, 32'h0000_BB66, 4'b0010, "CRING_CONS byte 1");
+      expect_read(12'h040, 32'h0000_BB03, "CRING_CONS byte 1 alone");
+      expect_write(12'h018, 32'h0000_0005, 4'b0001, "DRING_SIZE byte 0");
+      expect_read(12'h018, 32'h0000_0005, "DRING_SIZE from byte 0");
+      expect_read(12'h01C, 32'h0000_0000, "DRING_PROD cleared by the size write");
+
+      // status bits kept by a clearing write without strobes
+      status_hold = 1;
+      @(negedge clk);
+      status.cpl_done = 1'b1;
+      status.cpl_error = 1'b1;
+      status.cpl_error_index = 16'h4321;
+      @(negedge clk);
+      status.cpl_done  = 1'b0;
+      status.cpl_error = 1'b0;
+      expect_write(12'h050, 32'h0000_0003, 4'b0000, "IRQ_STATUS without strobes");
+      expect_write(12'h054, 32'h0000_0001, 4'b0000, "ERR_STATUS without strobes");
+      expect_read(12'h050, 32'h0000_0003, "IRQ_STATUS kept");
+      expect_read(12'h054, 32'h4321_0001, "ERR_STATUS kept");
+      write(12'h024, 32'hFFFF_FFFF, 4'b0000);
+      check(last_bresp == RespSlvErr, "unlisted offset without strobes: SLVERR");
+    end
+
+    // reads at the edge of a hardware update
+    begin
+      ppl_regs_status_t after;
+      logic [15:0] count;
+      write(12'h050, 32'h3);
+      write(12'h054, 32'h1);
+      read(12'h058, 0);
+      count = last_rdata[15:0];
+      expect_read(12'h050, 32'h0, "IRQ_STATUS cleared");
+      after = status;
+      after.cpl_done = 1'b1;
+      after.cpl_error = 1'b1;
+      after.cpl_error_index = 16'h5A5A;
+      read_at_update(12'h050, after, 1);
+      check(last_rdata == 32'h0, $sformatf("IRQ_STATUS before the update (0x%08h)", last_rdata));
+      expect_read(12'h050, 32'h3, "IRQ_STATUS after the update");
+      read_at_update(12'h058, after, 1);
+      check(last_rdata == 32'(count + 16'd1), $sformatf(
+            "ERR_COUNT before the update (0x%08h)", last_rdata));
+      expect_read(12'h058, 32'(count + 16'd2), "ERR_COUNT after the update");
+      write(12'h054, 32'h1);
+      expect_read(12'h054, 32'h5A5A_0000, "ERR_STATUS cleared");
+      after.cpl_error_index = 16'hC3C3;
+      read_at_update(12'h054, after, 1);
+      check(last_rdata == 32'h5A5A_0000, $sformatf(
+            "ERR_STATUS before the update (0x%08h)", last_rdata));
+      expect_read(12'h054, 32'hC3C3_0001, "ERR_STATUS after the update");
+
+      status.dring_cons = 16'h1234;
+      status.cring_prod = 16'h0FED;
+      status.idle = 1'b1;
+      status.busy = 1'b0;
+      after = status;
+      after.dring_cons = 16'h1235;
+      read_at_update(12'h020, after, 0);
+      check(last_rdata == 32'h1234, $sformatf("DRING_CONS before the update (0x%08h)", last_rdata));
+      expect_read(12'h020, 32'h1235, "DRING_CONS after the update");
+      after.cring_prod = 16'h0FEE;
+      read_at_update(12'h03C, after, 0);
+      check(last_rdata == 32'h0FED, $sformatf("CRING_PROD before the update (0x%08h)", last_rdata));
+      expect_read(12'h03C, 32'h0FEE, "CRING_PROD after the update");
+      after.idle = 1'b0;
+      after.busy = 1'b1;
+      read_at_update(12'h00C, after, 0);
+      check(last_rdata == 32'h2, $sformatf("STATUS before the update (0x%08h)", last_rdata));
+      expect_read(12'h00C, 32'h1, "STATUS after the update");
+      status.idle = 1'b1;
+      status.busy = 1'b0;
+      status_hold = 0;
+    end
 
     // random traffic with hardware pulses
     pulse_percent = 20;

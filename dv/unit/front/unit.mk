@@ -1,6 +1,7 @@
 FRONT_BUILD := $(BUILD)/front
 FRONT_SEEDS := 1 2
 FRONT_TESTS := fifo regs job_queue completion
+FRONT_JOBS ?= 4
 FRONT_RTL := \
   rtl/ppl_pkg.sv \
   rtl/ppl_fifo.sv \
@@ -9,7 +10,7 @@ FRONT_RTL := \
   rtl/ppl_job_queue.sv \
   rtl/ppl_completion.sv
 FRONT_VFLAGS := --binary --timing --assert --timescale 1ns/100ps -Wno-fatal -Wno-lint \
-  --x-assign unique --x-initial unique -j 4 -Idv/unit/front $(COV_VFLAGS)
+  --x-assign unique --x-initial unique -j $(FRONT_JOBS) -Idv/unit/front $(COV_VFLAGS)
 
 $(FRONT_BUILD)/%/sim: dv/unit/front/tb_ppl_%.sv dv/unit/front/tb_ppl_check.svh $(FRONT_RTL) $(COV_STAMP)
 	mkdir -p $(FRONT_BUILD)/$*
