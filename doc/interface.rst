@@ -414,6 +414,8 @@ A job with ``FENCE`` set presents no read of its input on AR until the write res
 
 Jobs are independent. A job's load can run before an earlier job's output has been written, and the engine gives no ordering between one job's output and a later job's input unless the later job sets ``FENCE``.
 
+A job presents its first output AW only after every R beat of its own load and of every earlier job's load has been accepted, so a job can write its output over its own input or over an earlier job's input. Where two jobs' outputs overlap, the later job's bursts follow the earlier job's on AW with the same ID, so a memory that keeps the AXI4 order of writes with one ID is left holding the later job's samples.
+
 Transform
 ---------
 
@@ -661,6 +663,6 @@ No error response stops the engine. Errors of one job never change another job's
 Reset
 -----
 
-Reset is asynchronous in assertion and is released synchronously to ``clk_i`` by the system. It clears every register to the reset value in the map, forgets every fetched descriptor and every job in flight, and frees every buffer. Buffer contents are undefined after reset. While ``rst_ni`` is low every VALID and READY output of both interfaces is low and ``irq_o`` is low, so no port accepts a transfer. The register port accepts an access in the first cycle after ``rst_ni`` rises.
+Reset is asynchronous in assertion and is released synchronously to ``clk_i`` by the system. It clears every register to the reset value in the map, forgets every fetched descriptor and every job in flight, and frees every buffer. Buffer contents are undefined after reset. After a reset in mid-traffic, each output sample of a job whose completion record was not written holds either its old contents or its output value, the words between strided samples are unchanged, and a record slot holds either its old contents or the whole record. While ``rst_ni`` is low every VALID and READY output of both interfaces is low and ``irq_o`` is low, so no port accepts a transfer. The register port accepts an access in the first cycle after ``rst_ni`` rises.
 
 ``rst_ni`` is ARESETn of both interfaces, so the interconnect ports attached to the block must be reset with it, as the AMBA AXI Protocol Specification requires in its section on reset. To reset the block alone, software first clears ``CTRL.ENABLE`` and waits for ``STATUS.IDLE``. After that no transaction is outstanding and reset loses no completed work.
