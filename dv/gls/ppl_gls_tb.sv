@@ -484,6 +484,8 @@ module ppl_gls_tb;
   task automatic test_jobs(input string path);
     logic [39:0] src;
     logic [39:0] dst;
+    int src_stride;
+    int dst_stride;
     logic [127:0] record;
     logic [127:0] expected;
     logic [31:0] produced;
@@ -497,12 +499,16 @@ module ppl_gls_tb;
     for (int j = 0; j < num_jobs; j++) begin
       src = job_desc[j][71:32];
       dst = job_desc[j][135:96];
+      src_stride = int'(job_desc[j][175:160]);
+      dst_stride = int'(job_desc[j][191:176]);
       for (int beat = 0; beat < 2; beat++)
         memory[beat_index(DringBase+40'(32*j+16*beat))] = job_desc[j][128*beat+:128];
-      for (int n = 0; n < job_size[j]; n++) begin
-        set_memory_word(src + 40'(4 * n), job_in[job_first[j]+n]);
-        set_memory_word(dst + 40'(4 * n), OutputFill);
-      end
+      for (int n = 0; n < job_size[j]; n++)
+        set_memory_word(src + 40'(4 * n * src_stride), job_in[job_first[j]+n]);
+
+      // the whole output span, so that a write between samples shows
+      for (int w = 0; w <= (job_size[j] - 1) * dst_stride; w++)
+        set_memory_word(dst + 40'(4 * w), OutputFill);
     end
 
     lite_write(RegDringBaseLo, DringBase[31:0]);
@@ -546,9 +552,15 @@ module ppl_gls_tb;
       if (record !== expected) fail($sformatf("record %0d is %h, expected %h", j, record, expected));
 
       dst = job_desc[j][135:96];
+      dst_stride = int'(job_desc[j][191:176]);
+      for (int w = 0; w <= (job_size[j] - 1) * dst_stride; w++) begin
+        if (w % dst_stride != 0 && memory_word(dst + 40'(4 * w)) !== OutputFill)
+          fail($sformatf("job %0d wrote word %0d between its samples", j, w));
+      end
+
       wrong = 0;
       for (int k = 0; k < job_size[j]; k++) begin
-        word = memory_word(dst + 40'(4 * k));
+        word = memory_word(dst + 40'(4 * k * dst_stride));
         if (word !== job_out[job_first[j]+k]) begin
           if (wrong < 4)
             fail($sformatf("job %0d sample %0d is %h, expected %h", j, k, word,

@@ -1,17 +1,21 @@
 module ppl_gls_vectors;
   import ppl_ref_pkg::*;
 
-  localparam int unsigned NumJobs = 4;
+  localparam int unsigned NumJobs = 6;
   localparam int Amplitude = 12000;
   localparam longint unsigned SrcBase = 64'h1000;
   localparam longint unsigned DstBase = 64'h8000;
   localparam longint unsigned JobSpacing = 64'h1000;
 
-  // 128 points (radices 2, 8, 8) and 60 points (radices 4, 3, 5), both directions
-  localparam int JobP2[NumJobs] = '{7, 2, 7, 2};
-  localparam int JobP3[NumJobs] = '{0, 1, 0, 1};
-  localparam int JobP5[NumJobs] = '{0, 1, 0, 1};
-  localparam bit JobInverse[NumJobs] = '{1'b0, 1'b1, 1'b1, 1'b0};
+  // 128 points (radices 2, 8, 8) and 60 points (radices 4, 3, 5), both directions, then a
+  // fenced 60-point job on span bursts and a 128-point job on single-beat bursts
+  localparam int JobP2[NumJobs] = '{7, 2, 7, 2, 2, 7};
+  localparam int JobP3[NumJobs] = '{0, 1, 0, 1, 1, 0};
+  localparam int JobP5[NumJobs] = '{0, 1, 0, 1, 1, 0};
+  localparam bit JobInverse[NumJobs] = '{1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1};
+  localparam bit JobFence[NumJobs] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0};
+  localparam int JobSrcStride[NumJobs] = '{1, 1, 1, 1, 3, 5};
+  localparam int JobDstStride[NumJobs] = '{1, 1, 1, 1, 2, 6};
 
   int mismatches = 0;
   longint unsigned random_state = 64'h9e37_79b9_7f4a_7c15;
@@ -112,11 +116,12 @@ module ppl_gls_vectors;
     desc[6:4] = 3'(JobP3[index]);
     desc[9:8] = 2'(JobP5[index]);
     desc[12] = JobInverse[index];
+    desc[15] = JobFence[index];
     desc[31:16] = 16'h0100 + 16'(index);
     desc[95:32] = SrcBase + JobSpacing * 64'(index);
     desc[159:96] = DstBase + JobSpacing * 64'(index);
-    desc[175:160] = 16'd1;
-    desc[191:176] = 16'd1;
+    desc[175:160] = 16'(JobSrcStride[index]);
+    desc[191:176] = 16'(JobDstStride[index]);
     return desc;
   endfunction
 
@@ -145,6 +150,9 @@ module ppl_gls_vectors;
       foreach (samples[n]) samples[n] = {random_component(), random_component()};
       result = model.predict(desc, 1'b0, samples);
       if (result.error != ErrorNone) $fatal(1, "ppl_gls_vectors: job %0d is illegal", index);
+      if (4 * size * JobSrcStride[index] > JobSpacing ||
+          4 * size * JobDstStride[index] > JobSpacing)
+        $fatal(1, "ppl_gls_vectors: job %0d overlaps the next one", index);
 
       $fdisplay(file, "%064h %0d %0d %0d %0d", desc, size, result.exponent, result.peak,
                 result.sat_count);
