@@ -91,6 +91,7 @@ ids=()
 survivors=" "
 waived=0
 problems=0
+# proofs first, because the longest of them sets the run's wall time when it starts last
 while IFS=$'\t' read -r id unit class file line old new test status; do
   [ -n "$id" ] && [ "$id" != id ] && [ "${id:0:1}" != "#" ] || continue
 
@@ -117,7 +118,7 @@ while IFS=$'\t' read -r id unit class file line old new test status; do
   else
     run_one "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test" < /dev/null &
   fi
-done < "$table"
+done < <(awk -F '\t' '$9 ~ /^equivalent/' "$table"; awk -F '\t' '$9 !~ /^equivalent/' "$table")
 wait
 
 # summary, where a row marked survives is an open gap of the tests that the README lists
