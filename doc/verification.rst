@@ -112,7 +112,10 @@ Tests
      - a completion ring of two slots that software frees slowly
    * - ``reset``
      - top
-     - reset at four moments under traffic, an access in the first cycle after reset, and reset after ``STATUS.IDLE``
+     - reset at four moments under traffic, the memory left by jobs without a record (every sample old or the model's value, the words between samples and the record slots intact), an access in the first cycle after reset, and reset after ``STATUS.IDLE``
+   * - ``in_place``
+     - top
+     - outputs over their own input at both size classes, both directions and unit and larger strides, outputs over the input of a job queued ahead, and outputs over an earlier output, with every job's first output AW after the last R beat of its own and every earlier load, and memory left holding the later job's samples
    * - ``regs``
      - top
      - reset values, unmapped offsets, read-only registers, field widths, strobes and the ring setup lock

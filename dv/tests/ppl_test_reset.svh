@@ -18,9 +18,96 @@ class ppl_test_reset extends ppl_tb_test;
     env.sw.expect_reg(RegErrCount, 0);
   endtask
 
+  // A job without its record in memory leaves each sample old or final and the words
+  // between samples as they were. A slot holds its old contents or one whole record.
+  function void check_memory_after_reset(int unsigned round, ppl_tb_job queued[$],
+                                         bit [31:0] old_words[longint unsigned],
+                                         bit [127:0] old_slots[$]);
+    int unsigned slots = 1 << env.sw.cring_log2;
+    int unsigned unread = 0;
+    int unsigned written = 0;
+    int unsigned recorded = 0;
+
+    foreach (queued[j]) begin
+      ppl_tb_job job = queued[j];
+      bit has_record;
+      string note = "";
+      if (job.completed) continue;
+      env.sb.prediction(job);
+      has_record = env.sw.slot_bits(16'(job.number)) ==
+          ppl_tb_record_of(job, job.number, env.sw.cring_log2);
+      if (has_record) begin
+        recorded++;
+        note = ", and the record is written";
+      end
+      unread++;
+      for (int unsigned k = 0; k < job.span_size(); k++) begin
+        longint unsigned addr = job.dst_sample_addr(k);
+        bit [31:0] seen = env.mem.read_word(addr);
+        if (seen == job.expected[k]) begin
+          written++;
+          continue;
+        end
+        if (has_record || seen != old_words[addr]) begin
+          ppl_tb_log::error($sformatf(
+                            "%s: after reset output sample %0d holds 0x%08h, old 0x%08h, expected 0x%08h%s",
+                            job.describe(),
+                            k,
+                            seen,
+                            old_words[addr],
+                            job.expected[k],
+                            note
+                            ));
+          break;
+        end
+      end
+      foreach (job.guards[addr]) begin
+        if (env.mem.read_word(addr) != job.guards[addr]) begin
+          ppl_tb_log::error($sformatf(
+                            "%s: after reset the word at 0x%010h between output samples holds 0x%08h",
+                            job.describe(),
+                            addr,
+                            env.mem.read_word(
+                                addr
+                            )
+                            ));
+          break;
+        end
+      end
+    end
+
+    // only the first unconsumed job of a slot can have written it
+    for (int unsigned slot = 0; slot < slots; slot++) begin
+      bit [127:0] old = old_slots[slot];
+      bit [127:0] seen = env.sw.slot_bits(16'(slot));
+      ppl_tb_job due = null;
+      foreach (queued[j]) begin
+        if (queued[j].number % slots != slot) continue;
+        if (queued[j].completed) old = queued[j].record_bits;
+        else if (due == null) due = queued[j];
+      end
+      if (seen != old && (due == null || seen != ppl_tb_record_of(
+              due, due.number, env.sw.cring_log2
+          )))
+        ppl_tb_log::error($sformatf(
+                          "after reset record slot %0d holds 0x%032h, neither its old contents 0x%032h nor the whole record of %s",
+                          slot,
+                          seen,
+                          old,
+                          (due == null) ? "any job" : due.describe()
+                          ));
+    end
+    $display(
+        "reset: round %0d leaves %0d jobs unread, with %0d output samples and %0d records in memory",
+        round, unread, written, recorded);
+  endfunction
+
   // reset with jobs queued, at one of four moments
   task reset_in_flight(int unsigned round);
     ppl_tb_job jobs[$];
+    ppl_tb_job queued[$];
+    bit [31:0] old_words[longint unsigned];
+    bit [127:0] old_slots[$];
     ppl_tb_lite_txn first = new();
     int unsigned writes_before = env.mem.writes_issued;
     ppl_tb_size_t sizes[$] = '{
@@ -46,7 +133,12 @@ class ppl_test_reset extends ppl_tb_test;
       else job = env.gen.legal_size(sizes[k], env.rng.chance(50));
       if (k == 5) env.gen.fixed_schedule(job);
       env.sw.post(job);
+      queued.push_back(job);
+      for (int unsigned n = 0; n < job.span_size(); n++)
+      old_words[job.dst_sample_addr(n)] = env.mem.read_word(job.dst_sample_addr(n));
     end
+    for (int unsigned slot = 0; slot < (1 << env.sw.cring_log2); slot++)
+      old_slots.push_back(env.sw.slot_bits(16'(slot)));
     env.sw.kick();
 
     for (int unsigned wait_cycles = 0; wait_cycles < 200000 && !reached; wait_cycles++) begin
@@ -104,6 +196,7 @@ class ppl_test_reset extends ppl_tb_test;
     if (!first.write)
       fail_if(first.rdata != IdValue, $sformatf("ID read 0x%08h after reset", first.rdata));
     check_reset_values(round[0] ? 32'h6 : 32'h0);
+    check_memory_after_reset(round, queued, old_words, old_slots);
 
     // fresh jobs on fresh rings
     env.setup_rings(3, 3);

@@ -13,6 +13,7 @@ package ppl_tests_pkg;
   `include "ppl_test_drain_error.svh"
   `include "ppl_test_record_error.svh"
   `include "ppl_test_ring_full.svh"
+  `include "ppl_test_in_place.svh"
   `include "ppl_test_reset.svh"
   `include "ppl_test_regs.svh"
   `include "ppl_test_perf.svh"
@@ -52,6 +53,7 @@ package ppl_tests_pkg;
     ppl_test_ring_resize ring_resize;
     ppl_test_sat_count sat_count;
     ppl_test_stride_rate stride_rate;
+    ppl_test_in_place in_place;
     case (name)
       "fft_sizes": begin
         fft_sizes = new(env);
@@ -148,6 +150,10 @@ package ppl_tests_pkg;
       "stride_rate": begin
         stride_rate = new(env);
         return stride_rate;
+      end
+      "in_place": begin
+        in_place = new(env);
+        return in_place;
       end
       default: return null;
     endcase
