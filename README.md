@@ -77,20 +77,22 @@ Outside CI, `make regress SEEDS=n` runs every top-level test on n fresh seeds, `
 | line and branch coverage, unit and top-level suites merged | 99.3 % of lines, 99.7 % of branches | 90 % | `make coverage` |
 | cover points of the test plan | 336 of 336 bins hit | every bin | `make coverage` |
 | worst setup slack after synthesis, slow corner, 1,627.6 ps clock, before placement | +249.3 ps | 0 ps or more | `make synth` |
-| cells after synthesis, including 96 SRAM macros | 484,030 | none | `make synth` |
-| area after synthesis | 90,201 um^2 | none | `make synth` |
+| cells after synthesis, including 96 SRAM macros | 484,279 | none | `make synth` |
+| area after synthesis | 90,206 um^2 | none | `make synth` |
+| synthesized top started from X in Icarus: control outputs after reset | every one known (13 of 15 control output bits at X before reset), register read accepted in the first cycle after reset | every one known | `make gls` |
+| synthesized top, six jobs (128, 60 and 128 points, both directions, strides 1 to 6, one fenced) | 6 records and 564 output samples bit-exact, no word between samples written | bit-exact | `make gls` |
 
-Cells and area per unit after synthesis (`make synth`, hierarchical, so small modules count in their parent):
+The synthesis and gate-level figures are from commit 807b817, and the RTL has not changed since. Cells and area per unit after synthesis (`make synth`, hierarchical, so small modules count in their parent):
 
 | unit | cells | area (um^2) |
 |---|---|---|
 | descriptor queue | 15,882 | 2,312 |
-| DMA | 8,706 | 1,138 |
-| load, with its 56,051-cell window | 77,493 | 10,354 |
-| compute, with twiddle unit and butterfly | 209,485 | 27,355 |
-| twiddle unit | 22,509 | 2,362 |
+| DMA | 8,379 | 1,104 |
+| load, with its 56,051-cell window | 77,597 | 10,357 |
+| compute, with twiddle unit and butterfly | 209,662 | 27,354 |
+| twiddle unit | 22,686 | 2,361 |
 | butterfly, with 91,192 cells in its eight complex multipliers | 152,629 | 19,688 |
-| drain, with its 62,672-cell window | 107,028 | 13,073 |
+| drain, with its 62,289-cell window | 107,323 | 13,109 |
 | buffer pool, with 96 SRAM macros of 28,090 um^2 | 56,363 | 34,659 |
 | registers, plan, completion and top level | 9,073 | 1,311 |
 
@@ -122,7 +124,7 @@ Of the 14 units in `PNR_UNITS`, only the rows above have finished. The buffer po
 - The reference model's self-check allows 2 lsb instead of 1 lsb on full-scale DC and alternating-sign inputs at precoding sizes, and 1.25 lsb rms instead of 1.0 on impulses. The tighter bounds were missed by 1.05 lsb at 972 and 1,944 points and by 1.045 lsb at 1,024 points, and the figures were traced by hand through the specification's arithmetic (`make test-model`).
 - Constrained-random draws do not reach the sizes uniformly (128 points comes up in about 20 % of free draws), so the directed sweeps `fft_sizes` and `precoding_sizes` carry every size. `make regress` found no failing seed other than `stride_rate`.
 - The layout is incomplete. Of the 14 units of `make pnr`, only those in the layout table finished, the buffer pool's global placement did not converge in its first attempt, and no global placement of the whole top was tried (`doc/synthesis.rst`).
-- `make gls` fails. The reset check passes on the synthesized top: 13 of 15 control output bits start at X, every control output is known after reset, and a register read is accepted in the first cycle after it. The job test did not pass on the netlist of commit 5cc80fd, whose drain window steered control logic from registers without reset (review table row 19). Those registers are now reset, but the top has not been synthesized again since, so the job test (128 and 60 points, both directions, bit-exact against the reference model) has not run on a fixed netlist. `make gls` runs outside CI: synthesis took 54 minutes on a loaded machine, and the Icarus compile and both runs 3 minutes 37 seconds in 5.3 GB. The Verilator route with Liberty cells was dropped after the flat 190 MB netlist passed 10.8 GB in Verilator.
-- Two deliberate test bugs survive in `dv/mutants/mutants.tsv` and are marked survives: m47 (a peak loop in `ppl_load` that runs one word too far) and m59 (a port loop in `ppl_buffer_pool_bank` that runs one port too far). Both add only out-of-range reads, which Verilator folds to zero, so no two-state test sees them, while eqy keeps them unknown (m59) or timed out partitioning `ppl_load` (m47). A load test of samples with their low three bits clear was added for m47 and does not catch it. Two more rows are waived (m10 and m29), each with its reason in the table, and 11 are proved equivalent instead of being caught by a test (m15, m23, m26, m32, m34, m41, m42, m44, m54, m58, m61).
+- The gate-level test runs six good jobs in dynamic mode. It drives no bus error, rejected descriptor, fixed or unscaled mode or reset in mid-traffic, so those paths are checked on the RTL only. `make gls` runs outside CI: synthesis took 48 minutes and the Icarus compile and both runs 6 minutes 38 seconds in 5.3 GB, on a machine shared with layout runs. The Verilator route with Liberty cells was dropped after the flat 190 MB netlist passed 10.8 GB in Verilator.
+- Of the deliberate test bugs in `dv/mutants/mutants.tsv`, two rows are waived (m10 and m29), each with its reason in the table, and 11 are proved equivalent instead of being caught by a test (m15, m23, m26, m32, m34, m41, m42, m44, m54, m58, m61). m47 and m59 add only out-of-range reads, which Verilator folds to zero, so they are caught by the bounded proofs of `formal-data`, which leave every unknown value free, and not by a simulation.
 - `.ci/run` took over 40 minutes on a clean clone with an empty HOME, on an eight-core machine shared with layout runs, above the half hour it aims at. Lint, elab, formal and coverage ran side by side and passed, and the 58 planted faults followed, of which the eqy proof of m61 alone takes over 10 minutes. Its time on an idle machine was not measured.
 
