@@ -58,6 +58,7 @@ TOP_CASES := \
 	reset:111 \
 	reset:211 \
 	reset:311 \
+	in_place:141 \
 	regs:112 \
 	perf:113 \
 	file:114
@@ -118,17 +119,20 @@ REGRESS_TESTS = $(sort $(foreach case,$(TOP_CASES),$(firstword $(subst :, ,$(cas
 
 regress: build-top
 	@mkdir -p $(TOP_BUILD)/regress
-	@rm -f $(TOP_BUILD)/regress/*.result
+	@rm -f $(TOP_BUILD)/regress/*.result $(TOP_BUILD)/regress/cases
 	@for name in $(REGRESS_TESTS); do \
 		for run in $$(seq $(SEEDS)); do echo "$$name:$$(( $$(od -An -N4 -tu4 /dev/urandom) % 2000000000 + 1 ))"; done; \
-	done | xargs -P $(TOP_JOBS) -n 1 sh -c ' \
+	done | tee $(TOP_BUILD)/regress/cases | xargs -r -P $(TOP_JOBS) -n 1 sh -c ' \
 		name=$${0%%:*}; seed=$${0##*:}; run=$(TOP_BUILD)/regress/$$name.$$seed; \
 		./$(TOP_BIN) +TEST=$$name +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
 			+IN=$(TOP_FILE_CASE) +OUT=$$run.out > $$run.log 2>&1; \
 		ok=0; grep -q -E "^$$name: PASS" $$run.log && ok=1; \
 		if [ $$name = perf ] && ! grep -q "^perf budget: 0 violations" $$run.log; then ok=0; fi; \
 		if [ $$ok = 1 ]; then echo pass > $$run.result; else echo "$$name:$$seed" | tee $$run.result; fi'
-	@passed=$$(cat $(TOP_BUILD)/regress/*.result | grep -c '^pass$$'); \
-	failed=$$(cat $(TOP_BUILD)/regress/*.result | grep -vc '^pass$$'); \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0
+	@runs=$$(wc -l < $(TOP_BUILD)/regress/cases); \
+	passed=$$(cat $(TOP_BUILD)/regress/*.result 2>/dev/null | grep -c '^pass$$'); \
+	failed=$$(cat $(TOP_BUILD)/regress/*.result 2>/dev/null | grep -vc '^pass$$'); \
+	lost=$$((runs - passed - failed)); \
+	[ $$lost = 0 ] || echo "$$lost runs left no result"; \
+	echo "$$runs runs, $$passed passed, $$failed failed, test:seed list in $(TOP_BUILD)/regress/cases"; \
+	test $$runs -gt 0 && test $$failed -eq 0 && test $$lost -eq 0
