@@ -54,7 +54,7 @@ make mutants MUTANT_JOBS=6
 
 These are the commands that CI runs through `.ci/run`. `make coverage` runs `make test` with coverage instrumentation and then merges and checks the data, so the suite runs once. `make test` runs the unit testbenches under `dv/unit/`, the reference model's self-check, every top-level test with its fixed seed, including the throughput and small-job measurements of the `perf` test, and the accuracy run. The testbench is constrained-random, and its `randomize()` calls need the z3 solver. `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and their simulation. `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks that its test fails, or proves it equivalent, either because both copies elaborate to an identical netlist or with eqy. `doc/verification.rst` is the test plan.
 
-Outside CI, `make regress SEEDS=n` runs every top-level test on n fresh seeds, `make synth` synthesizes the whole top, `make pnr` lays out each unit of `PNR_UNITS` (`make pnr-<module>` one of them, `make pnr-table` the table below) and `make gls` runs the synthesized netlist. Other targets are `make accuracy` and `make accuracy-model`.
+Outside CI, `make regress SEEDS=n COVERAGE=` runs every top-level test on n fresh seeds without coverage instrumentation, `make synth` synthesizes the whole top, `make pnr` lays out each unit of `PNR_UNITS` (`make pnr-<module>` one of them, `make pnr-table` the table below) and `make gls` runs the synthesized netlist. Other targets are `make accuracy` and `make accuracy-model`.
 
 ## Measured results
 
@@ -74,6 +74,7 @@ Outside CI, `make regress SEEDS=n` runs every top-level test on n fresh seeds, `
 | drain idle cycles between back-to-back 12-point jobs | at most 2 | 3 (drain testbench) | `make test-buffers-drain` |
 | client rate at strides 1 to 4, load and output | one beat a cycle, except the precoding drain losses above | one beat a cycle | `make test-top` (stride_rate) |
 | rate at strides of 5 or more, L-cycle memory | 8 samples per (L + 1) cycles (load), per (L + 2) cycles (output) | the specification's bound | `make test-top` (stride_rate), `make test-dma-rate` |
+| top-level tests on fresh seeds, 40 per test | 968 runs, 928 passed, 40 failed, every failure `stride_rate` on the known drain loss | no failure outside the known issues | `make regress SEEDS=n COVERAGE=` |
 | line and branch coverage, unit and top-level suites merged | 99.3 % of lines, 99.7 % of branches | 90 % | `make coverage` |
 | cover points of the test plan | 336 of 336 bins hit | every bin | `make coverage` |
 | worst setup slack after synthesis, slow corner, 1,627.6 ps clock, before placement | +249.3 ps | 0 ps or more | `make synth` |
@@ -122,9 +123,11 @@ Of the 14 units in `PNR_UNITS`, only the rows above have finished. The buffer po
 - Coverage reads 0 on a case item or `if` arm of a function that ends in `return`, and Verilator places no points in package functions, so `ppl_pkg` and `ppl_plan_pkg` are outside the figures (`doc/verification.rst`). `ppl_dma_split.sv` handles a zero stride that the descriptor check already rejects, and no test drives it.
 - The SymbiYosys proofs are bounded, except the buffer-pool ownership proof, which is by induction. Stalls in the load and drain maps are proved at 12 and 36 points only, the DMA proofs use reduced configurations, the progress bounds hold for a bus that answers within one or two cycles, and compute and drain are abstracted in the order proofs (`doc/formal.rst`).
 - The reference model's self-check allows 2 lsb instead of 1 lsb on full-scale DC and alternating-sign inputs at precoding sizes, and 1.25 lsb rms instead of 1.0 on impulses. The tighter bounds were missed by 1.05 lsb at 972 and 1,944 points and by 1.045 lsb at 1,024 points, and the figures were traced by hand through the specification's arithmetic (`make test-model`).
-- Constrained-random draws do not reach the sizes uniformly (128 points comes up in about 20 % of free draws), so the directed sweeps `fft_sizes` and `precoding_sizes` carry every size. `make regress` found no failing seed other than `stride_rate`.
+- Constrained-random draws do not reach the sizes uniformly (128 points comes up in about 20 % of free draws), so the directed sweeps `fft_sizes` and `precoding_sizes` carry every size. `make regress` does not read `TOP_KNOWN_ISSUES`, and `stride_rate` fails on every seed because its sizes are fixed, so a new fault in that test's checks would hide behind the known one.
 - The layout is incomplete. Of the 14 units of `make pnr`, only those in the layout table finished, the buffer pool's global placement did not converge in its first attempt, and no global placement of the whole top was tried (`doc/synthesis.rst`).
 - The gate-level test runs six good jobs in dynamic mode. It drives no bus error, rejected descriptor, fixed or unscaled mode or reset in mid-traffic, so those paths are checked on the RTL only. `make gls` runs outside CI: synthesis took 48 minutes and the Icarus compile and both runs 6 minutes 38 seconds in 5.3 GB, on a machine shared with layout runs. The Verilator route with Liberty cells was dropped after the flat 190 MB netlist passed 10.8 GB in Verilator.
 - Of the deliberate test bugs in `dv/mutants/mutants.tsv`, two rows are waived (m10 and m29), each with its reason in the table, and 11 are proved equivalent instead of being caught by a test (m15, m23, m26, m32, m34, m41, m42, m44, m54, m58, m61). m47 and m59 add only out-of-range reads, which Verilator folds to zero, so they are caught by the bounded proofs of `formal-data`, which leave every unknown value free, and not by a simulation.
+- The top-level scoreboard matches an output burst to the first active job whose output span holds it, which is wrong where two jobs' outputs overlap, as the specification allows. The `in_place` test sets the scoreboard aside for its overlapping pairs and checks them with its own monitor.
+- A `DRING_PROD` written back below a value it held one or two cycles earlier lets the queue fetch past the new value. The specification requires software to only advance `DRING_PROD`, and the queue's assertion `a_no_fetch_past_prod` stops a simulation that breaks that rule. Holding fetch decisions for two cycles after every doorbell write would remove the case, at the cost of delaying fetches while doorbells come every two cycles, and was not done.
 - `.ci/run` took over 40 minutes on a clean clone with an empty HOME, on an eight-core machine shared with layout runs, above the half hour it aims at. Lint, elab, formal and coverage ran side by side and passed, and the 58 planted faults followed, of which the eqy proof of m61 alone takes over 10 minutes. Its time on an idle machine was not measured.
 
