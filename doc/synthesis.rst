@@ -187,7 +187,7 @@ The synthesized top is far beyond what the machines here can place and route in 
 
    TMPDIR=/tmp make pnr-ppl_regs JOBS=8
 
-A unit's die is sized from its cell area at 45 % utilization. Modules with wide struct ports and little logic (``ppl_plan``, ``ppl_regs``, ``ppl_completion``, ``ppl_butterfly_cmul``) use 20 % so that the die edge holds their pins, and the buffer pool uses 25 % and a placement density of 0.45 to leave channels between its 96 macros. Its global placement runs without routability inflation, which kept reverting between the macro rows. ``syn/pnr/pdn.tcl`` is the platform's power grid with its M5 straps at half the pitch, because the 4.18 um wide ``fakeram_512x8`` otherwise falls between two straps wherever the macro placer puts it.
+A unit's die is sized from its cell area at 45 % utilization. Modules with wide struct ports and little logic (``ppl_plan``, ``ppl_regs``, ``ppl_completion``, ``ppl_butterfly_cmul``) use 20 % so that the die edge holds their pins, and the buffer pool uses 25 % and a placement density of 0.45 to leave channels between its 96 macros. Its global placement runs without routability inflation, which kept reverting between the macro rows. The detailed router of the buffer pool needs more memory than a 24 GB machine gives it. In both runs it was stopped by the kernel at 18 GB, one tenth of the way through its first iteration, after global routing had closed with positive slack. ``syn/pnr/pdn.tcl`` is the platform's power grid with its M5 straps at half the pitch, because the 4.18 um wide ``fakeram_512x8`` otherwise falls between two straps wherever the macro placer puts it.
 
 Unit constraints
 ~~~~~~~~~~~~~~~~
@@ -201,4 +201,4 @@ Logic that is not laid out is the glue of the parents: ``ppl_fft_top``, ``ppl_co
 Whole top
 ~~~~~~~~~
 
-A global placement of the whole top with estimated parasitics has not been tried yet. The unit runs and ``make synth`` took the machine's cores and most of its memory for the whole time available, so no figure for it exists.
+A global placement of the whole top with estimated parasitics has not been tried, so no figure for it exists. The top has about 484,000 cells, more than eight times the largest unit placed here (the load window, 56,051 cells).
