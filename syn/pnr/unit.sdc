@@ -24,3 +24,11 @@ set_input_delay -max $port_max -clock core_clock -reference_pin $reference $data
 set_input_delay -min $port_min -clock core_clock -reference_pin $reference $data_inputs
 set_output_delay -max $port_max -clock core_clock -reference_pin $reference [all_outputs]
 set_output_delay -min $port_min -clock core_clock -reference_pin $reference [all_outputs]
+
+# The complex multiplier takes its operands, twiddle and leg controls from registers of
+# ppl_butterfly at most two gates away, so its inputs get a register's share of the period
+# (15 %) and the first partial products keep the rest.
+if {$::env(DESIGN_NAME) eq "ppl_butterfly_cmul"} {
+  set_input_delay -max [expr {$clock_period * 0.15}] -clock core_clock -reference_pin $reference \
+    $data_inputs
+}
