@@ -64,7 +64,8 @@ prove_one() {
   local work=$out/$id log=$out/$id.log result rc
 
   rm -rf "$work" "$log"
-  JOBS=$build_jobs timeout -k 30 "$limit" "$here/equiv.sh" "$table" "$id" "$work" > "$log" 2>&1
+  # eqy splits a proof into partitions, so a proof takes every core while the test runs start
+  JOBS=$(nproc) timeout -k 30 "$limit" "$here/equiv.sh" "$table" "$id" "$work" > "$log" 2>&1
   rc=$?
   if [ "$rc" -eq 0 ]; then
     result=proven

@@ -1,7 +1,7 @@
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_UNITS ?= front dma addr datapath buffers compute
 MUTANT_JOBS ?= 4
-MUTANT_TIMEOUT ?= 1500
+MUTANT_TIMEOUT ?= 2400
 MUTANT_IDS ?=
 MUTANT_BUILD := build/mutants
 
