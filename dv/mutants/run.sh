@@ -64,8 +64,9 @@ prove_one() {
   local work=$out/$id log=$out/$id.log result rc
 
   rm -rf "$work" "$log"
-  # eqy splits a proof into partitions, so a proof takes every core while the test runs start
-  JOBS=$(nproc) timeout -k 30 "$limit" "$here/equiv.sh" "$table" "$id" "$work" > "$log" 2>&1
+  # eqy splits a proof into partitions, so a proof takes half the cores while the test runs start
+  # (a partition of ppl_twiddle takes up to 2 GB, which rules out every core at once)
+  JOBS=$(( $(nproc) / 2 > 1 ? $(nproc) / 2 : 1 )) timeout -k 30 "$limit" "$here/equiv.sh" "$table" "$id" "$work" > "$log" 2>&1
   rc=$?
   if [ "$rc" -eq 0 ]; then
     result=proven
