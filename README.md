@@ -101,7 +101,7 @@ The synthesis figures come from the stock OpenROAD flow with ideal clocks and no
 
 ## Layout
 
-`make pnr` takes each unit of `PNR_UNITS` through the stock OpenROAD flow on ASAP7 as the top of its own die, from one config and one SDC (`syn/pnr`), at 614.4 MHz at the WC and BC corners, with a maximum and a minimum delay on every port (`doc/synthesis.rst`). The table is `make pnr-table` over the units whose runs finished, laid out from commit 82b48cb. The RTL of the registers, address generator, plan and completion stage has not changed since. The DMA and the drain index were laid out before the slot reuse and the first-beat launch of this release, and their current RTL has not been laid out. Slack is in ps, and a runtime is the wall time of the last flow invocation on a machine shared with the test suites.
+`make pnr` takes each unit of `PNR_UNITS` through the stock OpenROAD flow on ASAP7 as the top of its own die, from one config and one SDC (`syn/pnr`), at 614.4 MHz at the WC and BC corners, with a maximum and a minimum delay on every port (`doc/synthesis.rst`). The table is `make pnr-table` over the units whose runs finished. The registers, address generator, plan and completion stage were laid out from commit 82b48cb and the other rows from commit 807b817, and the RTL of every row has not changed since. Slack is in ps, and a runtime is the wall time of the last flow invocation on a machine shared with the test suites and other layouts.
 
 | unit | cells | area (um^2) | utilization | WC setup | WC hold | BC setup | BC hold | unrouted nets | DRC | runtime | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -109,10 +109,24 @@ The synthesis figures come from the stock OpenROAD flow with ideal clocks and no
 | ppl_addr_gen | 3619 | 513.8 | 47.7 % | 174.4 | 9.1 | 631.6 | 4.0 | 0 | 0 | 1:26:05 | 1.9 GB |
 | ppl_plan | 2479 | 351.3 | 23.2 % | 286.2 | 22.3 | 369.6 | 14.2 | 0 | 0 | 18:56.84 | 2.3 GB |
 | ppl_completion | 6174 | 864.7 | 21.2 % | 222.1 | 17.1 | 350.4 | 7.3 | 0 | 0 | 56:33.26 | 3.3 GB |
-| ppl_dma | 9167 | 1206.7 | 47.8 % | 201.3 | 4.6 | 345.6 | 1.9 | 0 | 0 | 2:14:18 | 3.2 GB |
-| ppl_drain_index | 9544 | 1387.5 | 46.0 % | 343.7 | 26.3 | 684.4 | 10.8 | 0 | 0 | 54:46.62 | 6.3 GB |
+| ppl_dma | 8946 | 1170.2 | 48.2 % | 190.7 | 3.2 | 348.9 | 4.7 | 0 | 0 | 58:47.62 | 3.1 GB |
+| ppl_drain_index | 9713 | 1395.9 | 45.8 % | 161.6 | 10.4 | 631.6 | 6.1 | 0 | 0 | 50:30.26 | 6.2 GB |
+| ppl_butterfly_cmul | 10982 | 1355.5 | 20.5 % | 32.3 | 16.4 | 724.6 | 7.4 | 0 | 0 | 48:07.92 | 4.7 GB |
 
-Of the 14 units in `PNR_UNITS`, only the rows above have finished. The buffer pool (52,701 cells with its 96 macros) passed synthesis, macro placement and the power grid, but its routability-driven global placement had not converged after 2,970 iterations (28 inflation rounds, overflow still 0.50) at 35 % utilization and was stopped. The other units were not run to the end. The parents' own glue (`ppl_fft_top`, `ppl_compute`, `ppl_butterfly`, `ppl_load`, `ppl_drain` and the modules they flatten) is not laid out, and its slack is the one from `make synth`.
+The complex multiplier missed the slow corner by 207.3 ps in its first attempt, with its inputs given 35 % of the period like every other port. They are driven by registers of `ppl_butterfly` through at most two gates, and with 15 % for them (`syn/pnr/unit.sdc`) the second attempt closed with +32.3 ps, so the row above is that attempt.
+
+The other units did not finish, mostly because the detailed router needs more memory than the 24 GB machine had left beside the other runs:
+
+| unit | attempts | best figure | what stopped it |
+|---|---|---|---|
+| ppl_buffer_pool (52,701 cells with 96 macros) | 2 | +6.5 ps WC setup after global routing (25 % utilization, density 0.45, no routability inflation) | detailed router killed for memory at 18 GB, twice, in its first iteration. The first attempt's routability-driven global placement did not converge at 35 % utilization. |
+| ppl_butterfly_kernel | 1 | -35.4 ps WC setup after global routing | detailed router killed for memory at 13 GB, 80 % through its first iteration |
+| ppl_job_queue | 1 | +277.4 ps WC setup after global routing | detailed routing still running when these figures were taken, after being paused twice to leave memory for the others |
+| ppl_twiddle | 1 | +273.6 ps WC setup after global routing | detailed routing still running when these figures were taken, after being paused to leave memory for the others |
+| ppl_load_window (56,051 cells) | 1 | none | stopped after global placement to leave memory for the buffer pool |
+| ppl_drain_window (62,289 cells), ppl_load_map | 0 | none | not run |
+
+The parents' own glue (`ppl_fft_top`, `ppl_compute`, `ppl_butterfly`, `ppl_load`, `ppl_drain` and the modules they flatten) is not laid out, and its slack is the one from `make synth`.
 
 ## Known issues
 
@@ -124,10 +138,10 @@ Of the 14 units in `PNR_UNITS`, only the rows above have finished. The buffer po
 - The SymbiYosys proofs are bounded, except the buffer-pool ownership proof, which is by induction. Stalls in the load and drain maps are proved at 12 and 36 points only, the DMA proofs use reduced configurations, the progress bounds hold for a bus that answers within one or two cycles, and compute and drain are abstracted in the order proofs (`doc/formal.rst`).
 - The reference model's self-check allows 2 lsb instead of 1 lsb on full-scale DC and alternating-sign inputs at precoding sizes, and 1.25 lsb rms instead of 1.0 on impulses. The tighter bounds were missed by 1.05 lsb at 972 and 1,944 points and by 1.045 lsb at 1,024 points, and the figures were traced by hand through the specification's arithmetic (`make test-model`).
 - Constrained-random draws do not reach the sizes uniformly (128 points comes up in about 20 % of free draws), so the directed sweeps `fft_sizes` and `precoding_sizes` carry every size. `make regress` does not read `TOP_KNOWN_ISSUES`, and `stride_rate` fails on every seed because its sizes are fixed, so a new fault in that test's checks would hide behind the known one.
-- The layout is incomplete. Of the 14 units of `make pnr`, only those in the layout table finished, the buffer pool's global placement did not converge in its first attempt, and no global placement of the whole top was tried (`doc/synthesis.rst`).
+- The layout is incomplete, so release 1.0 is not marked. Of the 14 units of `make pnr`, the rows of the layout table finished clean. The buffer pool missed after two attempts (best figure +6.5 ps after global routing, its detailed router needing more than 18 GB), and the butterfly kernel, twiddle unit, load window, drain window and load map have not finished or not run (see Layout). No global placement of the whole top was tried (`doc/synthesis.rst`).
 - The gate-level test runs six good jobs in dynamic mode. It drives no bus error, rejected descriptor, fixed or unscaled mode or reset in mid-traffic, so those paths are checked on the RTL only. `make gls` runs outside CI: synthesis took 48 minutes and the Icarus compile and both runs 6 minutes 38 seconds in 5.3 GB, on a machine shared with layout runs. The Verilator route with Liberty cells was dropped after the flat 190 MB netlist passed 10.8 GB in Verilator.
 - Of the deliberate test bugs in `dv/mutants/mutants.tsv`, two rows are waived (m10 and m29), each with its reason in the table, and 11 are proved equivalent instead of being caught by a test (m15, m23, m26, m32, m34, m41, m42, m44, m54, m58, m61). m47 and m59 add only out-of-range reads, which Verilator folds to zero, so they are caught by the bounded proofs of `formal-data`, which leave every unknown value free, and not by a simulation.
 - The top-level scoreboard matches an output burst to the first active job whose output span holds it, which is wrong where two jobs' outputs overlap, as the specification allows. The `in_place` test sets the scoreboard aside for its overlapping pairs and checks them with its own monitor.
 - A `DRING_PROD` written back below a value it held one or two cycles earlier lets the queue fetch past the new value. The specification requires software to only advance `DRING_PROD`, and the queue's assertion `a_no_fetch_past_prod` stops a simulation that breaks that rule. Holding fetch decisions for two cycles after every doorbell write would remove the case, at the cost of delaying fetches while doorbells come every two cycles, and was not done.
-- `.ci/run` took over 40 minutes on a clean clone with an empty HOME, on an eight-core machine shared with layout runs, above the half hour it aims at. Lint, elab, formal and coverage ran side by side and passed, and the 58 planted faults followed, of which the eqy proof of m61 alone takes over 10 minutes. Its time on an idle machine was not measured.
+- `.ci/run` took 47 minutes on a clean clone with an empty HOME, on an eight-core machine shared with four layout runs, and failed there because the eqy proof of m61 ran past its 25-minute limit with one job. The previous landing's CI run took 36 minutes. Each proof now starts before the test runs and takes half the cores, and the limit is 40 minutes. With the proofs on every core, `make mutants MUTANT_JOBS=6` then passed on a clean clone of the same machine in 17 minutes 44 seconds (56 rows), and lint, elab, formal and coverage had passed in the first run. Both runs are above the half hour that CI aims at, and its time on an idle machine was not measured.
 
