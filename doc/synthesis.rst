@@ -192,7 +192,7 @@ A unit's die is sized from its cell area at 45 % utilization. Modules with wide 
 Unit constraints
 ~~~~~~~~~~~~~~~~
 
-Every unit runs at 614.4 MHz (1,627.6 ps) at the WC and BC corners, with 30 ps of setup and 10 ps of hold uncertainty. Every input and output has a maximum delay of 35 % of the period (569.7 ps) and a minimum delay of 15 ps, the clock-to-q of a neighbour's register at the fast corner. A path that crosses a unit boundary therefore keeps 65 % of the period inside the unit. The exception is ``ppl_butterfly_cmul``, whose inputs are driven by registers of ``ppl_butterfly`` through at most two gates, so they carry 15 % of the period. With 35 % its first partial products missed the slow corner by 207 ps after routing (``make pnr-ppl_butterfly_cmul``). Units whose ports are registered meet this with room to spare, and a combinational port path must fit its share. The delays are given against the clock pin of one register of the unit (``-reference_pin``), because a neighbour's registers sit on the same clock tree. After clock tree synthesis the port delays then carry the unit's own insertion delay. Against the ideal edge every registered input became a hold violation of about the insertion delay, which the hold repair could not buffer away.
+Every unit runs at 614.4 MHz (1,627.6 ps) at the WC and BC corners, with 30 ps of setup and 10 ps of hold uncertainty. Every input and output has a maximum delay of 35 % of the period (569.7 ps) and a minimum delay of 15 ps, the clock-to-q of a neighbour's register at the fast corner. A path that crosses a unit boundary therefore keeps 65 % of the period inside the unit. The exception is ``ppl_butterfly_cmul``, whose inputs are driven by registers of ``ppl_butterfly`` through at most two gates, so they carry 15 % of the period (``PNR_INPUT_SHARE`` in ``syn/syn.mk``). With 35 % its first partial products missed the slow corner by 207 ps after routing (``make pnr-ppl_butterfly_cmul``). Units whose ports are registered meet this with room to spare, and a combinational port path must fit its share. The delays are given against the clock pin of one register of the unit (``-reference_pin``), because a neighbour's registers sit on the same clock tree. After clock tree synthesis the port delays then carry the unit's own insertion delay. Against the ideal edge every registered input became a hold violation of about the insertion delay, which the hold repair could not buffer away.
 
 ``rst_ni`` is timed like any other input here, so its recovery and removal checks are part of every unit's slack. The synthesis SDC of the whole top leaves the reset untimed, because there its net is unbuffered.
 

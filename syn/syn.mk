@@ -31,6 +31,11 @@ PNR_ARGS_ppl_buffer_pool = CORE_UTILIZATION=25 PLACE_DENSITY=0.45 GPL_ROUTABILIT
 PNR_PIN_BOUND = ppl_plan ppl_regs ppl_completion ppl_butterfly_cmul
 $(foreach unit,$(PNR_PIN_BOUND),$(eval PNR_ARGS_$(unit) = CORE_UTILIZATION=20))
 
+# The complex multiplier takes its operands, twiddle and leg controls from registers of
+# ppl_butterfly at most two gates away, so its inputs get a register's share of the period
+# and the first partial products keep the rest.
+PNR_ARGS_ppl_butterfly_cmul += PNR_INPUT_SHARE=0.15
+
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))

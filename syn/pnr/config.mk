@@ -32,3 +32,6 @@ export MACRO_PLACE_HALO = 4 4
 
 export CORE_UTILIZATION ?= 45
 export PLACE_DENSITY ?= 0.60
+
+# share of the period outside the unit on its inputs (syn/pnr/unit.sdc)
+export PNR_INPUT_SHARE ?= 0.35

@@ -4,8 +4,8 @@ current_design $::env(DESIGN_NAME)
 set clock_period 1627.6
 
 # port budget: a path that crosses a unit boundary gets 35 % of the period outside the unit,
-# so the unit keeps 65 % for its own side. the minimum is a neighbour's clock-to-q at the
-# fast corner.
+# so the unit keeps 65 % for its own side (PNR_INPUT_SHARE sets the input share per unit).
+# the minimum is a neighbour's clock-to-q at the fast corner.
 set port_max [expr {$clock_period * 0.35}]
 set port_min 15.0
 
@@ -20,15 +20,8 @@ set_clock_uncertainty -hold 10.0 [get_clocks core_clock]
 set reference [lindex [all_registers -clock_pins] 0]
 
 set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports clk_i]]
-set_input_delay -max $port_max -clock core_clock -reference_pin $reference $data_inputs
+set_input_delay -max [expr {$clock_period * $::env(PNR_INPUT_SHARE)}] -clock core_clock \
+  -reference_pin $reference $data_inputs
 set_input_delay -min $port_min -clock core_clock -reference_pin $reference $data_inputs
 set_output_delay -max $port_max -clock core_clock -reference_pin $reference [all_outputs]
 set_output_delay -min $port_min -clock core_clock -reference_pin $reference [all_outputs]
-
-# The complex multiplier takes its operands, twiddle and leg controls from registers of
-# ppl_butterfly at most two gates away, so its inputs get a register's share of the period
-# (15 %) and the first partial products keep the rest.
-if {$::env(DESIGN_NAME) eq "ppl_butterfly_cmul"} {
-  set_input_delay -max [expr {$clock_period * 0.15}] -clock core_clock -reference_pin $reference \
-    $data_inputs
-}

@@ -113,7 +113,7 @@ The synthesis figures come from the stock OpenROAD flow with ideal clocks and no
 | ppl_drain_index | 9713 | 1395.9 | 45.8 % | 161.6 | 10.4 | 631.6 | 6.1 | 0 | 0 | 50:30.26 | 6.2 GB |
 | ppl_butterfly_cmul | 10982 | 1355.5 | 20.5 % | 32.3 | 16.4 | 724.6 | 7.4 | 0 | 0 | 48:07.92 | 4.7 GB |
 
-The complex multiplier missed the slow corner by 207.3 ps in its first attempt, with its inputs given 35 % of the period like every other port. They are driven by registers of `ppl_butterfly` through at most two gates, and with 15 % for them (`syn/pnr/unit.sdc`) the second attempt closed with +32.3 ps, so the row above is that attempt.
+The complex multiplier missed the slow corner by 207.3 ps in its first attempt, with its inputs given 35 % of the period like every other port. They are driven by registers of `ppl_butterfly` through at most two gates, and with 15 % for them (`PNR_INPUT_SHARE` in `syn/syn.mk`) the second attempt closed with +32.3 ps, so the row above is that attempt.
 
 The other units did not finish, mostly because the detailed router needs more memory than the 24 GB machine had left beside the other runs:
 
