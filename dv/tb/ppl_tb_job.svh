@@ -422,6 +422,12 @@ class ppl_tb_job;
   int unsigned out_aw_beats;
   int unsigned out_b_beats;
 
+  // earlier jobs that share an output word, and this job's own writes by sample
+  ppl_tb_job output_predecessors[$];
+  int unsigned out_count[int unsigned];
+  bit [3:0] out_mask[int unsigned];
+  bit [31:0] out_data[int unsigned];
+
   function int unsigned p2();
     return int'(desc.p2);
   endfunction
@@ -487,6 +493,26 @@ class ppl_tb_job;
     return desc.dst_addr + 4 * longint'(k) * desc.dst_stride;
   endfunction
 
+  // sample number of an output word, if the word holds one
+  function bit dst_sample_at(longint unsigned word, output int unsigned k);
+    longint unsigned pitch = 4 * longint'(desc.dst_stride);
+    k = 0;
+    if (pitch == 0 || word < dst_low() || word >= dst_high()) return 0;
+    if ((word - dst_low()) % pitch != 0) return 0;
+    k = int'((word - dst_low()) / pitch);
+    return 1;
+  endfunction
+
+  function bit shares_output_word(ppl_tb_job other);
+    ppl_tb_job   fewer = (span_size() <= other.span_size()) ? this : other;
+    ppl_tb_job   more = (fewer == this) ? other : this;
+    int unsigned k;
+    if (dst_low() >= other.dst_high() || other.dst_low() >= dst_high()) return 0;
+    for (int unsigned n = 0; n < fewer.span_size(); n++)
+    if (more.dst_sample_at(fewer.dst_sample_addr(n), k)) return 1;
+    return 0;
+  endfunction
+
   static function bit last_byte_out_of_range(logic [63:0] addr, longint unsigned n,
                                              logic [15:0] stride);
     logic [79:0] last;
@@ -525,6 +551,10 @@ class ppl_tb_job;
 
   function bit may_write();
     return may_read() && !load_error;
+  endfunction
+
+  function bit owes_output();
+    return may_write() && !abandoned && !completed && out_aw_beats < out_beats();
   endfunction
 
   // client beats of a load or an output at the given stride

@@ -123,8 +123,10 @@ class ppl_tb_mem;
   // storage, and every write the master offered, failed or not
   bit [31:0] words[longint unsigned];
   bit [31:0] offered_data[longint unsigned];
-  bit [3:0] offered_mask[longint unsigned];
   int unsigned offered_count[longint unsigned];
+
+  // offers that the scoreboard gave to a job as one of its own output samples
+  int unsigned claimed_count[longint unsigned];
 
   // timing
   int unsigned latency_min = 1;
@@ -201,14 +203,23 @@ class ppl_tb_mem;
     for (int unsigned k = 0; k < count; k++) begin
       longint unsigned key = (addr >> 2) + k;
       offered_data.delete(key);
-      offered_mask.delete(key);
       offered_count.delete(key);
+      claimed_count.delete(key);
     end
   endfunction
 
   function int unsigned offered(longint unsigned addr);
     longint unsigned key = addr >> 2;
     return offered_count.exists(key) ? offered_count[key] : 0;
+  endfunction
+
+  function int unsigned claimed(longint unsigned addr);
+    longint unsigned key = addr >> 2;
+    return claimed_count.exists(key) ? claimed_count[key] : 0;
+  endfunction
+
+  function void claim(longint unsigned addr);
+    claimed_count[addr>>2] = claimed(addr) + 1;
   endfunction
 
   function int unsigned read_outstanding();
@@ -490,7 +501,7 @@ class ppl_tb_mem;
   endfunction
 
   function void store(ppl_tb_burst burst);
-    if (sb != null) sb.on_data(burst.addr, burst.len, burst.strb);
+    if (sb != null) sb.on_data(burst.addr, burst.len, burst.strb, burst.data);
     for (int unsigned beat = 0; beat <= burst.len; beat++) begin
       for (int unsigned lane = 0; lane < 4; lane++) begin
         longint unsigned addr = burst.beat_addr(beat) + 4 * lane;
@@ -501,7 +512,6 @@ class ppl_tb_mem;
         if (mask == 0) continue;
         for (int b = 0; b < 4; b++) if (mask[b]) merged[8*b+:8] = value[8*b+:8];
         offered_data[key]  = merged;
-        offered_mask[key]  = (offered_mask.exists(key) ? offered_mask[key] : 4'b0) | mask;
         offered_count[key] = offered(addr) + 1;
         if (burst.resp[0] == RespOkay) words[key] = merged;
       end

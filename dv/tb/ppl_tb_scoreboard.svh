@@ -21,6 +21,12 @@ class ppl_tb_scoreboard;
   int unsigned jobs_checked;
   int unsigned samples_checked;
 
+  // owner of each output burst in AW order, held until its data and then its response
+  ppl_tb_job data_owner[$];
+  ppl_tb_job response_owner[$];
+  int unsigned ordered_writes;
+  int unsigned contested_writes;
+
   function new(longint unsigned seed);
     this.seed = seed;
   endfunction
@@ -46,6 +52,8 @@ class ppl_tb_scoreboard;
   function void on_reset();
     foreach (all_jobs[k]) if (!all_jobs[k].completed) all_jobs[k].abandoned = 1;
     record_pending.delete();
+    data_owner.delete();
+    response_owner.delete();
   endfunction
 
   function longint unsigned dring_end();
@@ -61,6 +69,14 @@ class ppl_tb_scoreboard;
     job.check_error = job.checks();
     job.next_read = job.src_low();
     job.next_write = job.dst_low();
+    job.output_predecessors.delete();
+    if (job.check_error == ErrNone) begin
+      foreach (all_jobs[k]) begin
+        ppl_tb_job earlier = all_jobs[k];
+        if (earlier.abandoned || earlier.completed || earlier.check_error != ErrNone) continue;
+        if (earlier.shares_output_word(job)) job.output_predecessors.push_back(earlier);
+      end
+    end
     ring_jobs.push_back(job);
     all_jobs.push_back(job);
     slot_owner[job.index%(1<<dring_log2)] = job;
@@ -240,12 +256,18 @@ class ppl_tb_scoreboard;
       return;
     end
 
-    job = find_dst(addr, high);
-    if (job == null) begin
-      ppl_tb_log::error(
-          $sformatf("write of 0x%010h len %0d outside every ring and active output", addr, len));
-      return;
-    end
+    job = output_owner(addr, len);
+    data_owner.push_back(job);
+    if (job == null) return;
+    check_write(job, addr, len);
+    if (job.output_predecessors.size() > 0) ordered_writes++;
+    job.next_write = high;
+    job.next_write_sample++;
+    job.out_aw_beats += len + 1;
+  endfunction
+
+  function void check_write(ppl_tb_job job, longint unsigned addr, int unsigned len);
+    longint unsigned high = addr + 16 * longint'(len + 1);
     if (high > job.dst_end() || addr < job.dst_low())
       ppl_tb_log::error(
           $sformatf(
@@ -274,9 +296,84 @@ class ppl_tb_scoreboard;
                             job.next_write_sample
                         ) : job.next_write
                         ));
-    job.next_write = high;
-    job.next_write_sample++;
-    job.out_aw_beats += len + 1;
+  endfunction
+
+  function longint unsigned next_write_addr(ppl_tb_job job);
+    if (job.desc.dst_stride >= 5) return job.dst_sample_addr(job.next_write_sample) & ~longint'(15);
+    return job.next_write;
+  endfunction
+
+  function bit next_write_is(ppl_tb_job job, longint unsigned addr, int unsigned len);
+    return burst_in_order(
+        addr,
+        len,
+        job.desc.dst_stride,
+        job.next_write,
+        job.dst_end(),
+        job.dst_sample_addr(
+            job.next_write_sample)
+    );
+  endfunction
+
+  // an earlier job that still owes output over one of this job's samples
+  function ppl_tb_job output_blocker(ppl_tb_job job);
+    foreach (job.output_predecessors[p])
+    if (job.output_predecessors[p].owes_output()) return job.output_predecessors[p];
+    return null;
+  endfunction
+
+  // A burst can belong only to a job whose next output burst it is exactly. Overlapping
+  // outputs are written in job order, so a claimant that shares a sample word with an
+  // earlier job still owing bursts cannot own it. Exactly one claimant must remain.
+  function ppl_tb_job output_owner(longint unsigned addr, int unsigned len);
+    ppl_tb_job claimants[$];
+    ppl_tb_job free[$];
+    ppl_tb_job blocker;
+    foreach (all_jobs[k])
+    if (all_jobs[k].owes_output() && next_write_is(all_jobs[k], addr, len))
+      claimants.push_back(all_jobs[k]);
+    foreach (claimants[c]) if (output_blocker(claimants[c]) == null) free.push_back(claimants[c]);
+    if (claimants.size() > 1) contested_writes++;
+
+    if (claimants.size() == 0) begin
+      report_stray(addr, len);
+      return null;
+    end
+    if (free.size() > 1) begin
+      ppl_tb_log::error($sformatf(
+                        "write burst 0x%010h len %0d is the next output burst of both %s and %s, which share no output word, so its job is ambiguous",
+                        addr,
+                        len,
+                        free[0].describe(),
+                        free[1].describe()
+                        ));
+      return null;
+    end
+    if (free.size() == 1) return free[0];
+
+    blocker = output_blocker(claimants[0]);
+    ppl_tb_log::error($sformatf(
+                      "%s: write burst 0x%010h len %0d presented while %s, whose output it overlaps, still owes the burst at 0x%010h",
+                      claimants[0].describe(),
+                      addr,
+                      len,
+                      blocker.describe(),
+                      next_write_addr(
+                          blocker
+                      )
+                      ));
+    return claimants[0];
+  endfunction
+
+  // no job claims the burst, so the job whose span holds it says why
+  function void report_stray(longint unsigned addr, int unsigned len);
+    ppl_tb_job job = find_dst(addr, addr + 16 * longint'(len + 1));
+    if (job == null) begin
+      ppl_tb_log::error(
+          $sformatf("write of 0x%010h len %0d outside every ring and active output", addr, len));
+      return;
+    end
+    check_write(job, addr, len);
   endfunction
 
   function void on_b(longint unsigned addr, int unsigned len, logic [1:0] resp,
@@ -291,16 +388,22 @@ class ppl_tb_scoreboard;
       records_acked++;
       return;
     end
-    job = find_dst(addr, addr + 16);
+    if (response_owner.size() == 0) return;
+    job = response_owner.pop_front();
     if (job == null) return;
     job.out_b_beats += len + 1;
     if (resp != RespOkay) job.drain_error = 1;
   endfunction
 
   // strobes only on whole samples of the job, and on every byte of a record
-  function void on_data(longint unsigned addr, int unsigned len, logic [StrobeWidth-1:0] strb[$]);
+  function void on_data(longint unsigned addr, int unsigned len, logic [StrobeWidth-1:0] strb[$],
+                        logic [DataWidth-1:0] data[$]);
     bit record = addr >= cring_base && addr < cring_end();
-    ppl_tb_job job = record ? null : find_dst(addr, addr + 16);
+    ppl_tb_job job = null;
+    if (!record) begin
+      if (data_owner.size() != 0) job = data_owner.pop_front();
+      response_owner.push_back(job);
+    end
     for (int unsigned beat = 0; beat <= len; beat++) begin
       if (strb[beat] == 0)
         ppl_tb_log::error($sformatf(
@@ -308,17 +411,22 @@ class ppl_tb_scoreboard;
       for (int unsigned lane = 0; lane < 4; lane++) begin
         longint unsigned word = addr + 16 * beat + 4 * lane;
         logic [3:0] mask = strb[beat][4*lane+:4];
+        int unsigned k;
         bit sample = 0;
-        if (job != null) begin
-          longint unsigned pitch = 4 * longint'(job.desc.dst_stride);
-          sample = word >= job.dst_low() && word < job.dst_high() && pitch != 0 &&
-              (word - job.dst_low()) % pitch == 0;
-        end
+        if (job != null) sample = job.dst_sample_at(word, k);
         if (mask != 4'hF && (record || mask != 0))
           ppl_tb_log::error($sformatf("strobes %b on the word at 0x%010h", mask, word));
         if (mask != 0 && !record && !sample)
           ppl_tb_log::error($sformatf("strobes set on 0x%010h, which holds no output sample", word
                             ));
+
+        // sample of the burst's own job
+        if (mask != 0 && sample) begin
+          job.out_count[k] = (job.out_count.exists(k) ? job.out_count[k] : 0) + 1;
+          job.out_mask[k]  = (job.out_mask.exists(k) ? job.out_mask[k] : 4'b0) | mask;
+          job.out_data[k]  = data[beat][32*lane+:32];
+          if (mask == 4'hF) mem.claim(word);
+        end
       end
     end
   endfunction
@@ -400,25 +508,22 @@ class ppl_tb_scoreboard;
           ));
     check_guards(job);
     for (int unsigned k = 0; k < job.span_size(); k++) begin
-      longint unsigned addr = job.dst_sample_addr(k);
-      longint unsigned key = addr >> 2;
       ppl_sample_t seen;
       ppl_sample_t want = job.expected[k];
-      if (mem.offered(addr) != 1 || mem.offered_mask[key] != 4'hF) begin
+      int unsigned count = job.out_count.exists(k) ? job.out_count[k] : 0;
+      if (count != 1 || job.out_mask[k] != 4'hF) begin
         ppl_tb_log::error($sformatf(
                           "%s: output sample %0d written %0d times with strobes %b",
                           job.describe(),
                           k,
-                          mem.offered(
-                              addr
-                          ),
-                          mem.offered_mask.exists(
-                              key
-                          ) ? mem.offered_mask[key] : 4'b0
+                          count,
+                          job.out_mask.exists(
+                              k
+                          ) ? job.out_mask[k] : 4'b0
                           ));
         return;
       end
-      seen = mem.offered_data[key];
+      seen = job.out_data[k];
       if (seen != want) begin
         string line = $sformatf(
             "mismatch: size %0d %s mode %0d seed %0d sample %0d expected (%0d, %0d) seen (%0d, %0d)",
@@ -447,10 +552,14 @@ class ppl_tb_scoreboard;
           ));
   endfunction
 
-  // words between output samples keep their fill, and nothing was offered there
+  // Words between output samples keep their fill, and nothing was offered there. A guard
+  // word can be a sample of another job whose output overlaps, and only that job's own
+  // writes may land on it.
   function void check_guards(ppl_tb_job job);
     foreach (job.guards[addr]) begin
-      if (mem.offered(addr) != 0 || mem.read_word(addr) != job.guards[addr]) begin
+      bit stray = mem.offered(addr) != mem.claimed(addr);
+      bit changed = mem.claimed(addr) == 0 && mem.read_word(addr) != job.guards[addr];
+      if (stray || changed) begin
         ppl_tb_log::error($sformatf(
                           "%s: word 0x%010h between output samples changed to 0x%08h",
                           job.describe(),
@@ -476,7 +585,7 @@ class ppl_tb_scoreboard;
     if (job.dst_high() > (longint'(1) << AddrWidth)) return;
     check_guards(job);
     for (int unsigned k = 0; k < job.span_size(); k++)
-    if (mem.offered(job.dst_sample_addr(k)) != 0) written++;
+    if (mem.offered(job.dst_sample_addr(k)) != mem.claimed(job.dst_sample_addr(k))) written++;
     if (written != 0)
       ppl_tb_log::error($sformatf(
                         "%s: %0d output words written for a failed job", job.describe(), written));

@@ -494,19 +494,17 @@ class ppl_test_in_place extends ppl_tb_test;
     foreach (monitor.entries[e]) monitor.check_written(monitor.entries[e]);
   endtask
 
-  // The scoreboard gives an output burst to the first job whose span holds it, which is
-  // wrong where two outputs overlap, so it is set aside and the monitor and the records
-  // decide.
-  task run_alone(ppl_tb_job jobs[$]);
+  // Overlapping outputs go through the scoreboard, which gives each burst to its job by
+  // the order of the jobs on AW. The monitor and the final memory are checked on top.
+  task run_overlapping(ppl_tb_job jobs[$]);
     bit [31:0] final_words[longint unsigned];
     string owner[longint unsigned];
-    logic [31:0] value;
-    int unsigned polls;
+    ppl_tb_job none[$];
+    int unsigned ordered_before = env.sb.ordered_writes;
 
     env.setup_rings(4, 4);
     env.sw.enable();
     monitor.clear();
-    env.mem.sb = null;
 
     // every word of a beat that holds a sample, and the words either side
     foreach (jobs[j]) begin
@@ -520,36 +518,15 @@ class ppl_test_in_place extends ppl_tb_test;
     end
 
     foreach (jobs[j]) begin
-      ppl_tb_job job = jobs[j];
-      longint unsigned slot = env.sw.dring_base + 32 * longint'(env.sw.prod % env.sw.ring_size());
-      job.index = env.sw.prod;
-      job.number = j;
-      job.check_error = job.checks();
-      for (int w = 0; w < 8; w++) env.mem.write_word(slot + 4 * w, job.desc[32*w+:32]);
-      env.sw.prod++;
-      env.sb.prediction(job);
-      monitor.track(job);
+      env.sw.post(jobs[j]);
+      env.sb.prediction(jobs[j]);
+      monitor.track(jobs[j]);
     end
     env.sw.kick();
-
-    for (polls = 0; polls < 4000; polls++) begin
-      env.sw.read_reg(RegCringProd, value);
-      if (value[15:0] == 16'(jobs.size())) break;
-      env.cycles(64);
-    end
-    fail_if(value[15:0] != 16'(jobs.size()), $sformatf(
-            "CRING_PROD %0d after %0d polls, %0d records due", value[15:0], polls, jobs.size()));
-    foreach (jobs[j]) begin
-      bit [127:0] seen = env.sw.slot_bits(16'(j));
-      bit [127:0] want = ppl_tb_record_of(jobs[j], j, env.sw.cring_log2);
-      if (seen != want)
-        ppl_tb_log::error($sformatf(
-                          "%s: record 0x%032h, expected 0x%032h", jobs[j].describe(), seen, want));
-    end
-    env.sw.consumed = 16'(jobs.size());
-    env.sw.free_records();
-    env.sw.wait_idle();
-    env.mem.sb = env.sb;
+    env.sw.run_jobs(none);
+    expect_success(jobs);
+    fail_if(env.sb.ordered_writes == ordered_before,
+            "the scoreboard gave no output burst to a job whose output overlaps an earlier one");
 
     foreach (monitor.entries[e]) monitor.check_written(monitor.entries[e]);
 
@@ -635,12 +612,15 @@ class ppl_test_in_place extends ppl_tb_test;
       jobs.push_back(earlier);
       jobs.push_back(later);
     end
-    run_alone(jobs);
+    run_overlapping(jobs);
 
     fail_if(monitor.overlap_bursts_checked == 0, "no output burst over an earlier output was seen");
     $display(
         "in_place: %0d first output AWs checked against the loads, the closest %0d cycles after the last R beat, %0d bursts over an earlier output, %0d samples checked on W",
         monitor.first_writes_checked, monitor.closest_margin, monitor.overlap_bursts_checked,
         monitor.samples_checked);
+    $display(
+        "in_place: scoreboard gave %0d bursts to jobs over an earlier output, %0d bursts claimed by two jobs",
+        env.sb.ordered_writes, env.sb.contested_writes);
   endtask
 endclass
