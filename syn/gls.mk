@@ -10,7 +10,7 @@ GLS_VECTOR_SOURCES := dv/tb/ppl_ref_pkg.sv rtl/ppl_pkg.sv dv/gls/ppl_gls_pkg.sv 
 GLS_TB := dv/gls/ppl_gls_pkg.sv dv/gls/ppl_gls_tb.sv
 GLS_TESTS := reset jobs
 
-.PHONY: gls
+.PHONY: gls gls-rtl
 
 # the netlist follows the RTL through the synthesis flow's own target
 $(GLS_NETLIST): $(shell cat $(RTL_LIST)) syn/config.mk syn/ppl_fft_top.sdc
@@ -42,3 +42,30 @@ gls: $(GLS_SIM) $(GLS_VECTORS)
 		[ -n "$$result" ] || result="gls $$0: FAIL no result line, see $(GLS_WORK)/$$0.log"; \
 		echo "$$result" | tee $(GLS_WORK)/$$0.result'
 	@test $$(cat $(GLS_WORK)/*.result | grep -c ': PASS ') -eq $(words $(GLS_TESTS))
+
+# same testbench on the RTL, outside CI
+GLS_RTL_WORK := $(GLS_WORK)/rtl
+GLS_RTL_BIN := $(GLS_RTL_WORK)/Vppl_gls_tb
+GLS_RTL_BUILD_JOBS ?= 2
+GLS_RTL_SEED ?= 1
+
+# Verilator holds no X, so the testbench drops its demand for unknown outputs before reset and
+# random initial values stand in for them. Width warnings stay fatal because they are the port
+# struct mismatches.
+$(GLS_RTL_BIN): $(RTL_LIST) $(shell cat $(RTL_LIST)) $(GLS_TB) $(GLS_MACROS)
+	@mkdir -p $(GLS_RTL_WORK)
+	verilator --binary --timing --assert -j $(GLS_RTL_BUILD_JOBS) --timescale 1ns/1ps \
+		--x-assign unique --x-initial unique -DSYNTHESIS -DPPL_GLS_TWO_STATE \
+		-f $(RTL_LIST) $(GLS_MACROS) $(GLS_TB) \
+		--top-module ppl_gls_tb --Mdir $(GLS_RTL_WORK) -o Vppl_gls_tb
+
+gls-rtl: $(GLS_RTL_BIN) $(GLS_VECTORS)
+	@rm -f $(GLS_RTL_WORK)/*.result
+	@for test in $(GLS_TESTS); do \
+		$(GLS_RTL_BIN) +TEST=$$test +VECTORS=$(GLS_VECTORS) +verilator+rand+reset+2 \
+			+verilator+seed+$(GLS_RTL_SEED) > $(GLS_RTL_WORK)/$$test.log 2>&1; \
+		result=$$(grep -E "^gls $$test: (PASS|FAIL)" $(GLS_RTL_WORK)/$$test.log | tail -n 1); \
+		[ -n "$$result" ] || result="gls $$test: FAIL no result line, see $(GLS_RTL_WORK)/$$test.log"; \
+		echo "$$result (RTL)" | tee $(GLS_RTL_WORK)/$$test.result; \
+	done
+	@test $$(cat $(GLS_RTL_WORK)/*.result | grep -c ': PASS ') -eq $(words $(GLS_TESTS))

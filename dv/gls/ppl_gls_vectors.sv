@@ -1,21 +1,33 @@
 module ppl_gls_vectors;
   import ppl_ref_pkg::*;
 
-  localparam int unsigned NumJobs = 6;
+  localparam int unsigned NumJobs = 13;
   localparam int Amplitude = 12000;
   localparam longint unsigned SrcBase = 64'h1000;
-  localparam longint unsigned DstBase = 64'h8000;
+  localparam longint unsigned DstBase = 64'h10000;
   localparam longint unsigned JobSpacing = 64'h1000;
+  localparam int NoInjection = -1;
 
-  // 128 points (radices 2, 8, 8) and 60 points (radices 4, 3, 5), both directions, then a
-  // fenced 60-point job on span bursts and a 128-point job on single-beat bursts
-  localparam int JobP2[NumJobs] = '{7, 2, 7, 2, 2, 7};
-  localparam int JobP3[NumJobs] = '{0, 1, 0, 1, 1, 0};
-  localparam int JobP5[NumJobs] = '{0, 1, 0, 1, 1, 0};
-  localparam bit JobInverse[NumJobs] = '{1'b0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b1};
-  localparam bit JobFence[NumJobs] = '{1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0};
-  localparam int JobSrcStride[NumJobs] = '{1, 1, 1, 1, 3, 5};
-  localparam int JobDstStride[NumJobs] = '{1, 1, 1, 1, 2, 6};
+  // Jobs 0 to 7 are 128 points (radices 2, 8, 8) and 60 points (radices 4, 3, 5) in both
+  // directions, with a fenced job on span bursts and one on single-beat bursts. Job 3 gets an
+  // R error on the single-beat load of sample 29 and job 5 has the illegal size of 64 points.
+  // Jobs 8 to 11 are in flight at the reset, and job 12 runs after it.
+  localparam int JobP2[NumJobs] = '{7, 2, 7, 2, 2, 6, 2, 7, 7, 2, 7, 2, 7};
+  localparam int JobP3[NumJobs] = '{0, 1, 0, 1, 1, 0, 1, 0, 0, 1, 0, 1, 0};
+  localparam int JobP5[NumJobs] = '{0, 1, 0, 1, 1, 0, 1, 0, 0, 1, 0, 1, 0};
+  localparam bit JobInverse[NumJobs] = '{
+      1'b0, 1'b1, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b1, 1'b1, 1'b0, 1'b1
+  };
+  localparam bit JobFence[NumJobs] = '{
+      1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0
+  };
+  localparam int JobSrcStride[NumJobs] = '{1, 1, 1, 5, 1, 1, 3, 5, 1, 2, 1, 1, 1};
+  localparam int JobDstStride[NumJobs] = '{1, 1, 1, 1, 1, 1, 2, 6, 1, 3, 1, 1, 2};
+  localparam int JobLoadError[NumJobs] = '{-1, -1, -1, 29, -1, -1, -1, -1, -1, -1, -1, -1, -1};
+  localparam bit JobRejected[NumJobs] = '{
+      1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0
+  };
+  localparam int JobBatch[NumJobs] = '{0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 1, 2};
 
   int mismatches = 0;
   longint unsigned random_state = 64'h9e37_79b9_7f4a_7c15;
@@ -125,6 +137,11 @@ module ppl_gls_vectors;
     return desc;
   endfunction
 
+  // A rejected size still gets spans of its nominal length, which must stay untouched.
+  function automatic int unsigned nominal_size(int index);
+    return (1 << JobP2[index]) * (3 ** JobP3[index]) * (5 ** JobP5[index]);
+  endfunction
+
   initial begin
     string path;
     int file;
@@ -133,6 +150,7 @@ module ppl_gls_vectors;
     bit [255:0] desc;
     bit [31:0] samples[];
     int unsigned size;
+    int unsigned error;
 
     check_layout();
     if (mismatches != 0) $fatal(1, "ppl_gls_vectors: %0d port fields differ", mismatches);
@@ -145,19 +163,31 @@ module ppl_gls_vectors;
     $fdisplay(file, "%0d", NumJobs);
     for (int index = 0; index < NumJobs; index++) begin
       desc = job_desc(index);
-      size = model.size_of(desc);
+      size = nominal_size(index);
       samples = new[size];
       foreach (samples[n]) samples[n] = {random_component(), random_component()};
       result = model.predict(desc, 1'b0, samples);
-      if (result.error != ErrorNone) $fatal(1, "ppl_gls_vectors: job %0d is illegal", index);
       if (4 * size * JobSrcStride[index] > JobSpacing ||
           4 * size * JobDstStride[index] > JobSpacing)
         $fatal(1, "ppl_gls_vectors: job %0d overlaps the next one", index);
 
-      $fdisplay(file, "%064h %0d %0d %0d %0d", desc, size, result.exponent, result.peak,
-                result.sat_count);
+      // the record of a load error carries no exponent, peak or saturation count
+      error = result.error;
+      if (JobLoadError[index] != NoInjection) begin
+        if (error != ErrorNone || JobLoadError[index] >= int'(size))
+          $fatal(1, "ppl_gls_vectors: job %0d cannot take a load error", index);
+        error = ErrorLoad;
+        result.exponent = 0;
+        result.peak = 0;
+        result.sat_count = 0;
+      end
+      if (JobRejected[index] != (result.error != ErrorNone))
+        $fatal(1, "ppl_gls_vectors: job %0d gets check code %0d", index, result.error);
+
+      $fdisplay(file, "%064h %0d %0d %0d %0d %0d %0d %0d", desc, size, result.exponent,
+                result.peak, result.sat_count, error, JobLoadError[index], JobBatch[index]);
       foreach (samples[n]) $fdisplay(file, "%08h", samples[n]);
-      foreach (result.out[k]) $fdisplay(file, "%08h", result.out[k]);
+      if (error == ErrorNone) foreach (result.out[k]) $fdisplay(file, "%08h", result.out[k]);
     end
     $fclose(file);
     $display("ppl_gls_vectors: %0d jobs written to %s", NumJobs, path);
