@@ -6,7 +6,7 @@ TOP_TESTS += accuracy
 .PHONY: accuracy accuracy-model
 
 accuracy: build-top
-	python3 $(ACCURACY_SCRIPT) --sim $(BUILD)/top/Vppl_tb_top --plusarg +TEST=file --work $(ACCURACY_BUILD)/top \
+	python3 $(ACCURACY_SCRIPT) --sim $(TOP_BIN) --plusarg +TEST=file --work $(ACCURACY_BUILD)/top \
 		$(if $(COV_DATA),--plusarg +verilator+coverage+file+$(ACCURACY_BUILD)/coverage.dat)
 
 accuracy-model: build-model

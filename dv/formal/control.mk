@@ -1,6 +1,7 @@
 CONTROL_MK := $(lastword $(MAKEFILE_LIST))
+BUILD ?= build
 CONTROL_DIR := dv/formal
-CONTROL_BUILD := build/formal-control
+CONTROL_BUILD := $(BUILD)/formal-control
 CONTROL_JOBS ?= 4
 
 CONTROL_TASKS := completion_ring completion_order completion_progress queue_order \

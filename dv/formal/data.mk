@@ -1,6 +1,7 @@
 DATA_MK := $(lastword $(MAKEFILE_LIST))
+BUILD ?= build
 DATA_DIR := dv/formal
-DATA_BUILD ?= build/formal-data
+DATA_BUILD ?= $(BUILD)/formal-data
 DATA_JOBS ?= 2
 
 DATA_TASKS := pool_bank load_peak load_peak_cover

@@ -1,6 +1,7 @@
 FORMAL_MK := $(lastword $(MAKEFILE_LIST))
+BUILD ?= build
 FORMAL_DIR := dv/formal
-FORMAL_BUILD := build/formal
+FORMAL_BUILD := $(BUILD)/formal
 FORMAL_JOBS ?= 4
 
 FORMAL_SIZES := 12 24 36 48 60 72 96 108 120 128

@@ -13,8 +13,9 @@ chosen=" ${6:-} "
 here=$(dirname "$0")
 build_jobs=$(( $(nproc) / jobs > 0 ? $(nproc) / jobs : 1 ))
 
-# each mutant build is a make of its own, not a child of the calling make
-unset MAKEFLAGS MFLAGS MAKELEVEL
+# Each mutant build is a make of its own, not a child of the calling make. A BUILD given to the
+# calling make reaches the environment too, and would send every copy's build to one folder.
+unset MAKEFLAGS MFLAGS MAKELEVEL BUILD TOP_BUILD DATA_BUILD
 
 run_one() {
   local id=$1 unit=$2 file=$4 line=$5 old=$6 new=$7 test=$8

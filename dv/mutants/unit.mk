@@ -3,7 +3,7 @@ MUTANT_UNITS ?= front dma addr datapath buffers compute
 MUTANT_JOBS ?= 4
 MUTANT_TIMEOUT ?= 2400
 MUTANT_IDS ?=
-MUTANT_BUILD := build/mutants
+MUTANT_BUILD := $(BUILD)/mutants
 
 .PHONY: mutants
 

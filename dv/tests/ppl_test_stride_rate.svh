@@ -92,14 +92,21 @@ class ppl_test_stride_rate extends ppl_tb_test;
     foreach (all[k]) if (all[k].addr >= low && all[k].addr < high) picked.push_back(all[k]);
   endfunction
 
+  // Every failure starts with this name, which does not depend on the seed, so that a run on
+  // a fresh seed can be matched against the failure listed as a known issue.
+  function string check_name(ppl_tb_job job, string side, int unsigned stride);
+    return $sformatf("%s at stride %0d, %0d points", side, stride, job.full_size());
+  endfunction
+
   // Up to stride 4 the bus must carry one beat every cycle from the first data beat to the
   // last, which gives 4 / S samples a cycle.
   function void check_stream(ppl_tb_job job, string side, ppl_rate_burst bursts[$],
                              int unsigned stride, int unsigned beats);
+    string check = check_name(job, side, stride);
     longint unsigned window;
     real beat_rate;
     if (bursts.size() == 0) begin
-      ppl_tb_log::error($sformatf("%s: no %s bursts seen", job.describe(), side));
+      ppl_tb_log::error($sformatf("%s: no bursts seen (%s)", check, job.describe()));
       return;
     end
     window = bursts[$].last_data_cycle - bursts[0].first_data_cycle + 1;
@@ -109,12 +116,11 @@ class ppl_test_stride_rate extends ppl_tb_test;
         side, stride, job.full_size(), beats, window, real'(job.full_size()) / real'(window),
         real'(job.full_size()) / real'(beats));
     fail_if(beat_rate < 1.0, $sformatf(
-            "%s: %s at stride %0d moved %0d beats in %0d cycles, below one beat a cycle",
-            job.describe(),
-            side,
-            stride,
+            "%s: %0d beats in %0d cycles, below one beat a cycle (%s)",
+            check,
             beats,
-            window
+            window,
+            job.describe()
             ));
   endfunction
 
@@ -124,6 +130,7 @@ class ppl_test_stride_rate extends ppl_tb_test;
   // ahead of its data.
   function void check_single(ppl_tb_job job, string side, ppl_rate_burst bursts[$],
                              int unsigned stride);
+    string check = check_name(job, side, stride);
     int unsigned count = bursts.size();
     real response = 0.0;
     real round_trip;
@@ -134,7 +141,8 @@ class ppl_test_stride_rate extends ppl_tb_test;
     if (count != job.span_size()) begin
       ppl_tb_log::error(
           $sformatf(
-          "%s: %0d %s bursts seen for %0d samples", job.describe(), count, side, job.span_size()));
+          "%s: %0d bursts seen for %0d samples (%s)", check, count, job.span_size(), job.describe()
+          ));
       return;
     end
     foreach (bursts[k]) begin
@@ -156,13 +164,12 @@ class ppl_test_stride_rate extends ppl_tb_test;
         "stride_rate: %s stride %0d, %0d points, response %.1f cycles, %.4f samples a cycle (%.4f expected)",
         side, stride, job.full_size(), response, rate, expected);
     fail_if(rate < expected * (1.0 - 1e-9), $sformatf(
-            "%s: %s at stride %0d moved %.4f samples a cycle, below %0d per round trip of %.1f cycles",
-            job.describe(),
-            side,
-            stride,
+            "%s: %.4f samples a cycle, below %0d per round trip of %.1f cycles (%s)",
+            check,
             rate,
             max_outstanding,
-            round_trip
+            round_trip,
+            job.describe()
             ));
   endfunction
 
