@@ -15,7 +15,7 @@ Stimulus is constrained-random. A job is a ``ppl_tb_job_item`` with ``rand`` siz
 Tests
 -----
 
-``make test`` runs every unit testbench, the reference model's self-check, every top-level case of ``TOP_CASES`` in ``dv/top.mk`` and the accuracy run. A test passes when its log ends in ``<n> passed, 0 failed`` or ``<name>: PASS``, and a run that stops without that line fails.
+``make test`` runs every unit testbench, the reference model's self-check, every top-level case of ``TOP_CASES`` in ``dv/top.mk`` and the accuracy run. A test passes when its log ends in ``<n> passed, 0 failed`` or ``<name>: PASS``, and a run that stops without that line fails. The ``perf`` case also needs the line ``perf budget: 0 violations``.
 
 .. list-table::
    :header-rows: 1
@@ -147,7 +147,7 @@ Tests
      - all
      - each planted fault of ``dv/mutants/mutants.tsv`` is caught by its test or proved equivalent, except the waived rows and the rows marked survives, which the README lists
 
-``make regress SEEDS=n`` runs every top-level test on n fresh seeds outside CI and prints each failing test:seed. A seed it finds failing is added to ``TOP_CASES``. Cases in ``TOP_KNOWN_ISSUES`` fail for a reason that the README lists. They are reported as known issues, and such a case that passes fails the suite, which keeps the list true.
+Cases in ``TOP_KNOWN_ISSUES`` fail for a reason that the README lists, and ``TOP_KNOWN_FAILURE_<test>`` in ``dv/top.mk`` holds the error line that the test prints for it. Such a case counts as a known issue only when that line is its one error and the failure it ends on. A listed case that fails in any other way, or passes, fails the suite, which keeps the list true. ``make regress SEEDS=n`` runs every top-level test, or those of ``REGRESS_TESTS``, on n fresh seeds outside CI and prints each failing test:seed. Because the seeds are new, it applies the same rule to every run of a listed test, whatever its seed. A seed it finds failing is added to ``TOP_CASES``.
 
 Cover points
 ------------
