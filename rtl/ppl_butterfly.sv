@@ -32,7 +32,7 @@ module ppl_butterfly
   localparam int unsigned StageCount = 10;
   localparam int unsigned MultiplyStage = 1;
   localparam int unsigned KernelStage = 3;
-  localparam int unsigned StoreStage = 8;
+  localparam int unsigned StoreStage = 9;
   localparam int unsigned Radix3Lanes = 6;
   localparam int unsigned Radix5Lanes = 5;
 
@@ -269,7 +269,6 @@ module ppl_butterfly
     ppl_butterfly_store #(
         .SumWidth(SumWidth)
     ) u_store_re (
-        .clk_i        (clk_i),
         .sum_i        (sum_re[lane]),
         .store_shift_i(store_shift_q[StoreStage]),
         .word_o       (word[lane].i),
@@ -279,7 +278,6 @@ module ppl_butterfly
     ppl_butterfly_store #(
         .SumWidth(SumWidth)
     ) u_store_im (
-        .clk_i        (clk_i),
         .sum_i        (sum_im[lane]),
         .store_shift_i(store_shift_q[StoreStage]),
         .word_o       (word[lane].q),

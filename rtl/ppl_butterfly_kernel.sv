@@ -15,7 +15,6 @@ module ppl_butterfly_kernel
     // low bits of the store rounding half for the Winograd kernels
     input logic        [                1:0] half_low_i,
 
-    // kernel outputs one stage after the last register, for the store step
     output logic signed [SumWidth-1:0] sum_re_o[NumLanes],
     output logic signed [SumWidth-1:0] sum_im_o[NumLanes]
 );
@@ -24,7 +23,7 @@ module ppl_butterfly_kernel
   localparam int unsigned RotateWidth = PairWidth + 1;
   localparam int unsigned LevelWidth = RotateWidth + 1;
   localparam int unsigned HalfLanes = NumLanes / 2;
-  localparam int unsigned RotateDelay = 3;
+  localparam int unsigned RotateDelay = 2;
   localparam int unsigned Radix3Legs = 3;
   localparam int unsigned Radix5Legs = 5;
 
@@ -74,6 +73,19 @@ module ppl_butterfly_kernel
     end
   end
 
+  // input register
+  // Only the tie correction sits ahead of this register. The ports leave the kernel 65 % of
+  // the period, and a first-level add behind the correction does not fit in it.
+  term_t term_q[NumLanes];
+  logic [1:0] half_low_q;
+  ppl_radix_e radix_term_q;
+
+  always_ff @(posedge clk_i) begin
+    term_q <= term;
+    half_low_q <= half_low_i;
+    radix_term_q <= radix_i;
+  end
+
   // first level, legs m and m + 4 for radix 8 and lane pairs for radix 2
   term_t sum_first[HalfLanes];
   term_t difference_first[HalfLanes];
@@ -84,21 +96,21 @@ module ppl_butterfly_kernel
 
   always_comb begin
     for (int unsigned leg = 0; leg < HalfLanes; leg++) begin
-      unique case (radix_i)
+      unique case (radix_term_q)
         Radix8: begin
-          sum_first[leg] = term[leg];
-          difference_first[leg] = term[leg];
-          second[leg] = term[leg+HalfLanes];
+          sum_first[leg] = term_q[leg];
+          difference_first[leg] = term_q[leg];
+          second[leg] = term_q[leg+HalfLanes];
         end
         Radix4: begin
-          sum_first[leg] = term[leg];
-          difference_first[leg] = term[leg+HalfLanes];
+          sum_first[leg] = term_q[leg];
+          difference_first[leg] = term_q[leg+HalfLanes];
           second[leg] = '0;
         end
         default: begin
-          sum_first[leg] = term[2*leg];
-          difference_first[leg] = term[2*leg];
-          second[leg] = term[2*leg+1];
+          sum_first[leg] = term_q[2*leg];
+          difference_first[leg] = term_q[2*leg];
+          second[leg] = term_q[2*leg+1];
         end
       endcase
     end
@@ -111,10 +123,10 @@ module ppl_butterfly_kernel
       v_q[leg].re <= PairWidth'(difference_first[leg].re) - PairWidth'(second[leg].re);
       v_q[leg].im <= PairWidth'(difference_first[leg].im) - PairWidth'(second[leg].im);
     end
-    radix_a_q <= radix_i;
+    radix_a_q <= radix_term_q;
   end
 
-  // eighth-turn rotations of v_1 and v_3
+  // eighth-turn rotations of v_1 = t_1 - t_5 and v_3 = t_3 - t_7
   logic signed [RotateWidth-1:0] rotate_sum[2];
   logic signed [RotateWidth-1:0] rotate_difference[2];
   logic [TwiddleFracBits-1:0] rotate_sum_fraction[2];
@@ -122,12 +134,14 @@ module ppl_butterfly_kernel
 
   for (genvar index = 0; index < 2; index++) begin : gen_rotate
     ppl_butterfly_rotate #(
-        .InputWidth (PairWidth),
+        .InputWidth (TermWidth),
         .RotateWidth(RotateWidth)
     ) u_rotate (
         .clk_i                (clk_i),
-        .re_i                 (v_q[2*index+1].re),
-        .im_i                 (v_q[2*index+1].im),
+        .first_re_i           (term_q[2*index+1].re),
+        .first_im_i           (term_q[2*index+1].im),
+        .second_re_i          (term_q[2*index+1+HalfLanes].re),
+        .second_im_i          (term_q[2*index+1+HalfLanes].im),
         .sum_o                (rotate_sum[index]),
         .difference_o         (rotate_difference[index]),
         .sum_fraction_o       (rotate_sum_fraction[index]),
@@ -268,8 +282,8 @@ module ppl_butterfly_kernel
     logic signed [TermWidth-1:0] leg_im[Radix3Legs];
 
     for (genvar leg = 0; leg < Radix3Legs; leg++) begin : gen_leg
-      assign leg_re[leg] = term[Radix3Legs*butterfly+leg].re;
-      assign leg_im[leg] = term[Radix3Legs*butterfly+leg].im;
+      assign leg_re[leg] = term_q[Radix3Legs*butterfly+leg].re;
+      assign leg_im[leg] = term_q[Radix3Legs*butterfly+leg].im;
     end
 
     ppl_butterfly_radix3 #(
@@ -279,7 +293,7 @@ module ppl_butterfly_kernel
         .clk_i    (clk_i),
         .term_re_i(leg_re),
         .term_im_i(leg_im),
-        .half_i   (half_low_i[0]),
+        .half_i   (half_low_q[0]),
         .sum_re_o (radix3_re[butterfly]),
         .sum_im_o (radix3_im[butterfly])
     );
@@ -292,8 +306,8 @@ module ppl_butterfly_kernel
   logic signed [SumWidth-1:0] radix5_im[Radix5Legs];
 
   for (genvar leg = 0; leg < Radix5Legs; leg++) begin : gen_radix5_leg
-    assign radix5_leg_re[leg] = term[leg].re;
-    assign radix5_leg_im[leg] = term[leg].im;
+    assign radix5_leg_re[leg] = term_q[leg].re;
+    assign radix5_leg_im[leg] = term_q[leg].im;
   end
 
   ppl_butterfly_radix5 #(
@@ -303,7 +317,7 @@ module ppl_butterfly_kernel
       .clk_i    (clk_i),
       .term_re_i(radix5_leg_re),
       .term_im_i(radix5_leg_im),
-      .half_i   (half_low_i),
+      .half_i   (half_low_q),
       .sum_re_o (radix5_re),
       .sum_im_o (radix5_im)
   );
@@ -350,8 +364,14 @@ module ppl_butterfly_kernel
           lane_sum[lane].im = SumWidth'(level_q[lane%2][lane/2].im);
         end
       endcase
-      sum_re_o[lane] = lane_sum[lane].re;
-      sum_im_o[lane] = lane_sum[lane].im;
+    end
+  end
+
+  // output register
+  always_ff @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      sum_re_o[lane] <= lane_sum[lane].re;
+      sum_im_o[lane] <= lane_sum[lane].im;
     end
   end
 

@@ -6,12 +6,13 @@ module ppl_butterfly_radix3
 ) (
     input logic clk_i,
 
+    // registered terms
     input logic signed [TermWidth-1:0] term_re_i[3],
     input logic signed [TermWidth-1:0] term_im_i[3],
     // bit of the store rounding half that 2 * t_0 cannot carry in t_0
     input logic                        half_i,
 
-    // z_0 to z_2 one stage after the last register, as the radix-8 sums
+    // z_0 to z_2, registered in step with the first radix-4 level
     output logic signed [SumWidth-1:0] sum_re_o[3],
     output logic signed [SumWidth-1:0] sum_im_o[3]
 );
@@ -22,28 +23,24 @@ module ppl_butterfly_radix3
   localparam int unsigned S3 = 56756;
   localparam int unsigned S3Bits = 15;
 
-  // input register
-  logic signed [TermWidth-1:0] term_q[Components][Legs];
-  logic half_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned leg = 0; leg < Legs; leg++) begin
-      term_q[0][leg] <= term_re_i[leg];
-      term_q[1][leg] <= term_im_i[leg];
-    end
-    half_q <= half_i;
-  end
-
   // u, v and 2 * t_0 with the rounding half
+  logic signed [TermWidth-1:0] term[Components][Legs];
   logic signed [PairWidth-1:0] u_q[Components];
   logic signed [PairWidth-1:0] v_q[Components];
   logic signed [PairWidth-1:0] double_q[Components];
 
+  always_comb begin
+    for (int unsigned leg = 0; leg < Legs; leg++) begin
+      term[0][leg] = term_re_i[leg];
+      term[1][leg] = term_im_i[leg];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int unsigned part = 0; part < Components; part++) begin
-      u_q[part] <= PairWidth'(term_q[part][1]) + PairWidth'(term_q[part][2]);
-      v_q[part] <= PairWidth'(term_q[part][1]) - PairWidth'(term_q[part][2]);
-      double_q[part] <= {term_q[part][0], half_q};
+      u_q[part] <= PairWidth'(term[part][1]) + PairWidth'(term[part][2]);
+      v_q[part] <= PairWidth'(term[part][1]) - PairWidth'(term[part][2]);
+      double_q[part] <= {term[part][0], half_i};
     end
   end
 

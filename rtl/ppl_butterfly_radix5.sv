@@ -6,6 +6,7 @@ module ppl_butterfly_radix5
 ) (
     input logic clk_i,
 
+    // registered terms
     input logic signed [TermWidth-1:0] term_re_i[5],
     input logic signed [TermWidth-1:0] term_im_i[5],
     // bits of the store rounding half that 4 * t_0 cannot carry in t_0
@@ -19,7 +20,6 @@ module ppl_butterfly_radix5
   localparam int unsigned Legs = 5;
   localparam int unsigned Components = 2;
   localparam int unsigned Products = 4;
-  localparam int unsigned PairWidth = TermWidth + 1;
   localparam int unsigned GroupWidth = TermWidth + 2;
   localparam int unsigned ConstantBits = 14;
   localparam int unsigned K2 = 36636;
@@ -32,13 +32,12 @@ module ppl_butterfly_radix5
   localparam int unsigned M5 = 3;
   localparam int unsigned ProductConstant[Products] = '{K2, S1, S12, S1M2};
 
-  // a_1, b_1, a_2, b_2 and 4 * t_0 with the rounding half
-  logic signed [ PairWidth-1:0] a1_q  [Components];
-  logic signed [ PairWidth-1:0] b1_q  [Components];
-  logic signed [ PairWidth-1:0] a2_q  [Components];
-  logic signed [ PairWidth-1:0] b2_q  [Components];
-  logic signed [GroupWidth-1:0] quad_q[Components];
-  logic signed [ TermWidth-1:0] term  [Components] [Legs];
+  // a_1, b_1, a_2 and b_2
+  logic signed [ TermWidth-1:0] term[Components] [Legs];
+  logic signed [GroupWidth-1:0] a1  [Components];
+  logic signed [GroupWidth-1:0] b1  [Components];
+  logic signed [GroupWidth-1:0] a2  [Components];
+  logic signed [GroupWidth-1:0] b2  [Components];
 
   always_comb begin
     for (int unsigned leg = 0; leg < Legs; leg++) begin
@@ -47,29 +46,28 @@ module ppl_butterfly_radix5
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int unsigned part = 0; part < Components; part++) begin
-      a1_q[part]   <= PairWidth'(term[part][1]) + PairWidth'(term[part][4]);
-      b1_q[part]   <= PairWidth'(term[part][1]) - PairWidth'(term[part][4]);
-      a2_q[part]   <= PairWidth'(term[part][2]) + PairWidth'(term[part][3]);
-      b2_q[part]   <= PairWidth'(term[part][2]) - PairWidth'(term[part][3]);
-      quad_q[part] <= {term[part][0], half_i};
+      a1[part] = GroupWidth'(term[part][1]) + GroupWidth'(term[part][4]);
+      b1[part] = GroupWidth'(term[part][1]) - GroupWidth'(term[part][4]);
+      a2[part] = GroupWidth'(term[part][2]) + GroupWidth'(term[part][3]);
+      b2[part] = GroupWidth'(term[part][2]) - GroupWidth'(term[part][3]);
     end
   end
 
-  // A, D, B, with b_1, b_2 and 4 * t_0 held
+  // A, D and B, with b_1, b_2, and 4 * t_0 with the rounding half
   logic signed [GroupWidth-1:0] all_q[Components];
   logic signed [GroupWidth-1:0] factor_q[Products][Components];
-  logic signed [GroupWidth-1:0] quad_hold_q[Components];
+  logic signed [GroupWidth-1:0] quad_q[Components];
 
   always_ff @(posedge clk_i) begin
     for (int unsigned part = 0; part < Components; part++) begin
-      all_q[part] <= GroupWidth'(a1_q[part]) + GroupWidth'(a2_q[part]);
-      factor_q[M2][part] <= GroupWidth'(a1_q[part]) - GroupWidth'(a2_q[part]);
-      factor_q[M3][part] <= GroupWidth'(b1_q[part]) + GroupWidth'(b2_q[part]);
-      factor_q[M4][part] <= GroupWidth'(b1_q[part]);
-      factor_q[M5][part] <= GroupWidth'(b2_q[part]);
-      quad_hold_q[part] <= quad_q[part];
+      all_q[part] <= a1[part] + a2[part];
+      factor_q[M2][part] <= a1[part] - a2[part];
+      factor_q[M3][part] <= b1[part] + b2[part];
+      factor_q[M4][part] <= b1[part];
+      factor_q[M5][part] <= b2[part];
+      quad_q[part] <= {term[part][0], half_i};
     end
   end
 
@@ -99,8 +97,8 @@ module ppl_butterfly_radix5
 
   always_ff @(posedge clk_i) begin
     for (int unsigned part = 0; part < Components; part++) begin
-      center_q[0][part] <= SumWidth'(quad_hold_q[part]) - SumWidth'(all_q[part]);
-      zero_q[0][part]   <= SumWidth'(quad_hold_q[part]) + (SumWidth'(all_q[part]) <<< 2);
+      center_q[0][part] <= SumWidth'(quad_q[part]) - SumWidth'(all_q[part]);
+      zero_q[0][part]   <= SumWidth'(quad_q[part]) + (SumWidth'(all_q[part]) <<< 2);
     end
     center_q[1] <= center_q[0];
     zero_q[1]   <= zero_q[0];

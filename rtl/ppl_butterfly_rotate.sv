@@ -1,13 +1,16 @@
 module ppl_butterfly_rotate
   import ppl_pkg::*;
 #(
-    parameter int unsigned InputWidth  = OperandWidth + 3,
-    parameter int unsigned RotateWidth = InputWidth + 1
+    parameter int unsigned InputWidth  = OperandWidth + 2,
+    parameter int unsigned RotateWidth = InputWidth + 2
 ) (
     input logic clk_i,
 
-    input logic signed [InputWidth-1:0] re_i,
-    input logic signed [InputWidth-1:0] im_i,
+    // the value rotated is first - second
+    input logic signed [InputWidth-1:0] first_re_i,
+    input logic signed [InputWidth-1:0] first_im_i,
+    input logic signed [InputWidth-1:0] second_re_i,
+    input logic signed [InputWidth-1:0] second_im_i,
 
     // rnd(K * (re + im), 16) and rnd(K * (im - re), 16) before the tie correction
     output logic signed [    RotateWidth-1:0] sum_o,
@@ -24,13 +27,18 @@ module ppl_butterfly_rotate
   localparam logic signed [ScaledWidth-1:0] KLow = ScaledWidth'(Cos45Low);
   localparam logic signed [ScaledWidth-1:0] Half = ScaledWidth'(1 << (TwiddleFracBits - 1));
 
-  // sum and difference of the components
+  // sum and difference of the components of first - second
+  logic signed [RotateWidth-1:0] re;
+  logic signed [RotateWidth-1:0] im;
   logic signed [RotateWidth-1:0] sum_q;
   logic signed [RotateWidth-1:0] difference_q;
 
+  assign re = RotateWidth'(first_re_i) - RotateWidth'(second_re_i);
+  assign im = RotateWidth'(first_im_i) - RotateWidth'(second_im_i);
+
   always_ff @(posedge clk_i) begin
-    sum_q <= RotateWidth'(re_i) + RotateWidth'(im_i);
-    difference_q <= RotateWidth'(im_i) - RotateWidth'(re_i);
+    sum_q <= re + im;
+    difference_q <= im - re;
   end
 
   // constant multiplier, first stage

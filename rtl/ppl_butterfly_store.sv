@@ -3,8 +3,6 @@ module ppl_butterfly_store
 #(
     parameter int unsigned SumWidth = OperandWidth + 6
 ) (
-    input logic clk_i,
-
     // the rounding half of the store shift is already included in sum_i
     input logic signed [SumWidth-1:0] sum_i,
     input logic        [         1:0] store_shift_i,
@@ -39,15 +37,15 @@ module ppl_butterfly_store
   assign above = shifted > WordMax;
   assign below = shifted < WordMin;
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     if (above) begin
-      word_o <= WordMax[WordWidth-1:0];
+      word_o = WordMax[WordWidth-1:0];
     end else if (below) begin
-      word_o <= WordMin[WordWidth-1:0];
+      word_o = WordMin[WordWidth-1:0];
     end else begin
-      word_o <= shifted[WordWidth-1:0];
+      word_o = shifted[WordWidth-1:0];
     end
-    sat_o <= above || below;
+    sat_o = above || below;
   end
 
 endmodule
