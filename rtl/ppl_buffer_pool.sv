@@ -3,8 +3,10 @@ module ppl_buffer_pool
 #(
     // nothing in the configuration sizes the pool
     /* verilator lint_off UNUSEDPARAM */
-    parameter ppl_cfg_t Cfg = DefaultCfg
+    parameter ppl_cfg_t Cfg = DefaultCfg,
     /* verilator lint_on UNUSEDPARAM */
+    // words per bank, below BankDepth only for a reduced layout of the pool
+    parameter int unsigned Depth = BankDepth
 ) (
     input logic clk_i,
     // the assertions sample the reset synchronously in disable iff, which is simulation only
@@ -181,7 +183,8 @@ module ppl_buffer_pool
     for (genvar k = 0; k < NumBanks; k++) begin : g_bank
       ppl_buffer_pool_bank #(
           .NumPorts  (NumPorts),
-          .WritePorts(WritePorts)
+          .WritePorts(WritePorts),
+          .Depth     (Depth)
       ) u_bank (
           .clk_i   (clk_i),
           .buffer_i(BufferWidth'(b)),
@@ -253,6 +256,13 @@ module ppl_buffer_pool
         assert property (@(posedge clk_i) disable iff (!rst_ni)
             ports[p].lanes[l].valid && ports[p].lanes[m].valid |->
             ports[p].lanes[l].bank != ports[p].lanes[m].bank);
+      end
+
+      // a reduced pool ignores the high offset bits
+      if (Depth < 2 ** OffsetWidth) begin : g_reduced
+        a_offset_in_depth :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            ports[p].lanes[l].valid |-> ports[p].lanes[l].offset < OffsetWidth'(Depth));
       end
     end
   end

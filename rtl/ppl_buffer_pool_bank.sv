@@ -2,7 +2,9 @@ module ppl_buffer_pool_bank
   import ppl_pkg::*;
 #(
     parameter int unsigned NumPorts = 4,
-    parameter logic [NumPorts-1:0] WritePorts = '0
+    parameter logic [NumPorts-1:0] WritePorts = '0,
+    parameter int unsigned Depth = BankDepth,
+    localparam int unsigned BankAddrWidth = $clog2(Depth)
 ) (
     input  logic                        clk_i,
     // position of this bank in the pool, tied off by the parent
@@ -13,14 +15,12 @@ module ppl_buffer_pool_bank
 );
 
   localparam int unsigned SelWidth = NumPorts * NumLanes;
+  logic      [     SelWidth-1:0] hit;
+  logic                          req;
+  logic                          we;
+  logic      [BankAddrWidth-1:0] addr;
+  ppl_word_t                     wdata;
 
-  logic      [   SelWidth-1:0] hit;
-  logic                        req;
-  logic                        we;
-  logic      [OffsetWidth-1:0] addr;
-  ppl_word_t                   wdata;
-
-  // lane select
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
       for (int l = 0; l < NumLanes; l++) begin
@@ -38,7 +38,8 @@ module ppl_buffer_pool_bank
     wdata = '0;
     for (int p = 0; p < NumPorts; p++) begin
       for (int l = 0; l < NumLanes; l++) begin
-        addr = addr | ({OffsetWidth{hit[p*NumLanes+l]}} & ports_i[p].lanes[l].offset);
+        addr = addr |
+            ({BankAddrWidth{hit[p*NumLanes+l]}} & ports_i[p].lanes[l].offset[BankAddrWidth-1:0]);
         if (WritePorts[p]) begin
           we    = we | hit[p*NumLanes+l];
           wdata = wdata | ({$bits(ppl_word_t) {hit[p*NumLanes+l]}} & ports_i[p].lanes[l].data);
@@ -48,7 +49,7 @@ module ppl_buffer_pool_bank
   end
 
   ppl_sram_sp #(
-      .Depth(BankDepth),
+      .Depth(Depth),
       .Width($bits(ppl_word_t))
   ) u_sram (
       .clk_i  (clk_i),

@@ -13,49 +13,66 @@ module ppl_sram_sp #(
 
 `ifdef SYNTHESIS
 
-  // 512 x 40 is built from two fakeram7_256x32 stacked by depth for bits 31:0 and one
-  // fakeram_512x8 for bits 39:32. No macro has a write mask, so every write covers the
-  // whole word.
-  localparam int unsigned LowWidth = 32;
-  localparam int unsigned HighWidth = 8;
-  localparam int unsigned LowDepth = 256;
-  localparam int unsigned LowAddrWidth = 8;
+  if (Depth == 512 && Width == 40) begin : g_512x40
 
-  logic [LowWidth-1:0] low_rdata[2];
-  logic [HighWidth-1:0] high_rdata;
-  logic half_q;
+    // 512 x 40 is built from two fakeram7_256x32 stacked by depth for bits 31:0 and one
+    // fakeram_512x8 for bits 39:32. No macro has a write mask, so every write covers the
+    // whole word.
+    localparam int unsigned LowWidth = 32;
+    localparam int unsigned HighWidth = 8;
+    localparam int unsigned LowAddrWidth = 8;
 
-  for (genvar h = 0; h < 2; h++) begin : g_low
-    fakeram7_256x32 u_low (
-        .clk    (clk_i),
-        .ce_in  (req_i && (addr_i[AddrWidth-1] == 1'(h))),
-        .we_in  (we_i),
-        .addr_in(addr_i[LowAddrWidth-1:0]),
-        .wd_in  (wdata_i[LowWidth-1:0]),
-        .rd_out (low_rdata[h])
-    );
-  end
+    logic [LowWidth-1:0] low_rdata[2];
+    logic [HighWidth-1:0] high_rdata;
+    logic half_q;
 
-  fakeram_512x8 u_high (
-      .clk    (clk_i),
-      .ce_in  (req_i),
-      .we_in  (we_i),
-      .addr_in(addr_i),
-      .wd_in  (wdata_i[Width-1:LowWidth]),
-      .rd_out (high_rdata)
-  );
-
-  // read half select
-  always_ff @(posedge clk_i) begin
-    if (req_i && !we_i) begin
-      half_q <= addr_i[AddrWidth-1];
+    for (genvar h = 0; h < 2; h++) begin : g_low
+      fakeram7_256x32 u_low (
+          .clk    (clk_i),
+          .ce_in  (req_i && (addr_i[AddrWidth-1] == 1'(h))),
+          .we_in  (we_i),
+          .addr_in(addr_i[LowAddrWidth-1:0]),
+          .wd_in  (wdata_i[LowWidth-1:0]),
+          .rd_out (low_rdata[h])
+      );
     end
-  end
 
-  assign rdata_o = {high_rdata, low_rdata[half_q]};
+    fakeram_512x8 u_high (
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (we_i),
+        .addr_in(addr_i),
+        .wd_in  (wdata_i[Width-1:LowWidth]),
+        .rd_out (high_rdata)
+    );
 
-  if (Depth != 2 * LowDepth || Width != LowWidth + HighWidth) begin : g_bad_shape
-    $error("ppl_sram_sp maps only 512 x 40 onto macros");
+    // read half select
+    always_ff @(posedge clk_i) begin
+      if (req_i && !we_i) begin
+        half_q <= addr_i[AddrWidth-1];
+      end
+    end
+
+    assign rdata_o = {high_rdata, low_rdata[half_q]};
+
+  end else if (Depth == 64 && Width == 40) begin : g_64x40
+
+    // two fakeram_64x20 side by side, bits 19:0 and 39:20
+    localparam int unsigned SliceWidth = 20;
+
+    for (genvar s = 0; s < 2; s++) begin : g_slice
+      fakeram_64x20 u_slice (
+          .clk    (clk_i),
+          .ce_in  (req_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (wdata_i[s*SliceWidth+:SliceWidth]),
+          .rd_out (rdata_o[s*SliceWidth+:SliceWidth])
+      );
+    end
+
+  end else begin : g_bad_shape
+    $error("ppl_sram_sp maps only 512 x 40 and 64 x 40 onto macros");
   end
 
 `else

@@ -15,7 +15,8 @@ synth:
 	@grep -q '^synth: worst slack' $(SYN_WORK)/timing.txt
 
 # layout unit by unit, each in its own work folder
-PNR_UNITS ?= ppl_job_queue ppl_dma ppl_regs ppl_plan ppl_completion ppl_buffer_pool \
+PNR_UNITS ?= ppl_job_queue ppl_dma ppl_regs ppl_plan ppl_completion \
+	ppl_buffer_pool_bank ppl_buffer_pool_reduced \
 	ppl_load_window ppl_load_map ppl_twiddle ppl_butterfly_cmul ppl_butterfly_kernel \
 	ppl_addr_gen ppl_drain_window ppl_drain_index
 PNR_WORK = $(abspath $(BUILD)/pnr/$(1))
@@ -28,7 +29,7 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(call PNR_WORK,$(1)) -f $(FLOW_HOME)
 PNR_ARGS_ppl_buffer_pool = CORE_UTILIZATION=25 PLACE_DENSITY=0.45 GPL_ROUTABILITY_DRIVEN=0
 
 # small units with wide struct ports need a die whose edge holds their pins
-PNR_PIN_BOUND = ppl_plan ppl_regs ppl_completion ppl_butterfly_cmul
+PNR_PIN_BOUND = ppl_plan ppl_regs ppl_completion ppl_butterfly_cmul ppl_buffer_pool_bank
 $(foreach unit,$(PNR_PIN_BOUND),$(eval PNR_ARGS_$(unit) = CORE_UTILIZATION=20))
 
 # The complex multiplier takes its operands, twiddle and leg controls from registers of
@@ -36,12 +37,20 @@ $(foreach unit,$(PNR_PIN_BOUND),$(eval PNR_ARGS_$(unit) = CORE_UTILIZATION=20))
 # and the first partial products keep the rest.
 PNR_ARGS_ppl_butterfly_cmul += PNR_INPUT_SHARE=0.15
 
-.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS))
+# The detailed router of the full pool needs more than the 24 GB of the machines here, so
+# PNR_UNITS holds one bank and a pool of 64 words a bank on fakeram_64x20 macros, which keeps
+# the crossbars and the read return of all four buffers. The full pool runs only by name.
+PNR_SPARE_UNITS = ppl_buffer_pool
+# ports 0 and 2 write, as in the pool
+PNR_ARGS_ppl_buffer_pool_bank += VERILOG_TOP_PARAMS='WritePorts 5'
+PNR_ARGS_ppl_buffer_pool_reduced = $(PNR_ARGS_ppl_buffer_pool) VERILOG_TOP_PARAMS='Depth 64'
+
+.PHONY: pnr $(addprefix pnr-,$(PNR_UNITS) $(PNR_SPARE_UNITS))
 
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	syn/pnr/table.sh $(abspath $(BUILD)/pnr) $(PNR_UNITS)
 
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+$(addprefix pnr-,$(PNR_UNITS) $(PNR_SPARE_UNITS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
 	@mkdir -p $(call PNR_WORK,$*)
 	/usr/bin/time -v -o $(call PNR_WORK,$*)/time.txt $(call PNR_FLOW,$*) finish

@@ -1,8 +1,10 @@
 # one unit of the block through the stock flow, chosen by PNR_UNIT
 export PNR_UNIT ?= ppl_job_queue
+# the module behind the unit, whose reduced variant carries the suffix _reduced
+export PNR_DESIGN_NAME ?= $(patsubst %_reduced,%,$(PNR_UNIT))
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NAME = $(PNR_DESIGN_NAME)
 export DESIGN_NICKNAME = $(PNR_UNIT)
 
 export PROJECT_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
@@ -20,10 +22,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# fakeram_64x20 serves only the reduced buffer pool
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
-                         $(PLATFORM_DIR)/lef/fakeram_512x8.lef
+                         $(PLATFORM_DIR)/lef/fakeram_512x8.lef \
+                         $(PLATFORM_DIR)/lef/fakeram_64x20.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
-                         $(PLATFORM_DIR)/lib/NLDM/fakeram_512x8.lib
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram_512x8.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram_64x20.lib
 export GDS_ALLOW_EMPTY = fake.*
 export PDN_TCL = $(PROJECT_ROOT)/syn/pnr/pdn.tcl
 

@@ -1,8 +1,10 @@
 `timescale 1ns / 1ps
 
-module tb_buffer_pool;
-
+module tb_buffer_pool
   import ppl_pkg::*;
+#(
+    parameter int Depth = BankDepth
+);
 
   localparam int NumPorts = 4;
   localparam int WatchdogCycles = 100000;
@@ -57,7 +59,9 @@ module tb_buffer_pool;
   ppl_rdata_t                   compute_rdata;
   ppl_rdata_t                   drain_rdata;
 
-  ppl_buffer_pool dut (
+  ppl_buffer_pool #(
+      .Depth(Depth)
+  ) dut (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .load_claim_valid_i    (load_claim_valid),
@@ -81,8 +85,8 @@ module tb_buffer_pool;
   );
 
   // models
-  ppl_word_t mem[NumBuffers][NumBanks][BankDepth];
-  bit written[NumBuffers][NumBanks][BankDepth];
+  ppl_word_t mem[NumBuffers][NumBanks][Depth];
+  bit written[NumBuffers][NumBanks][Depth];
   bit owned[NumBuffers];
   expect_t expected[2][$];
   command_t commands[$];
@@ -142,7 +146,7 @@ module tb_buffer_pool;
       end
       port.lanes[l].valid  = 1'b1;
       port.lanes[l].bank   = BankWidth'(banks[i]);
-      port.lanes[l].offset = OffsetWidth'($urandom_range(BankDepth - 1));
+      port.lanes[l].offset = OffsetWidth'($urandom_range(Depth - 1));
       port.lanes[l].data   = ppl_word_t'({$urandom, $urandom});
     end
     return port;

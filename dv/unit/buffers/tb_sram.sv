@@ -1,9 +1,10 @@
 `timescale 1ns / 1ps
 
-module tb_sram;
+module tb_sram #(
+    parameter int Depth = 512,
+    parameter int Width = 40
+);
 
-  localparam int Depth = 512;
-  localparam int Width = 40;
   localparam int AddrWidth = $clog2(Depth);
   localparam int Cycles = 20000;
 

@@ -18,7 +18,11 @@ BUFFERS_POOL_FILES := rtl/ppl_pkg.sv rtl/ppl_sram_sp.sv rtl/ppl_buffer_pool_bank
 	rtl/ppl_buffer_pool.sv
 BUFFERS_LOAD_FILES := $(shell cat $(BUFFERS_DIR)/load.f)
 BUFFERS_DRAIN_FILES := $(shell cat $(BUFFERS_DIR)/drain.f)
-BUFFERS_MACRO_FILES := syn/macros/fakeram7_256x32.sv syn/macros/fakeram_512x8.sv
+BUFFERS_MACRO_FILES := syn/macros/fakeram7_256x32.sv syn/macros/fakeram_512x8.sv \
+	syn/macros/fakeram_64x20.sv
+
+# the reduced layout of the pool, the only other depth that ppl_sram_sp maps onto macros
+BUFFERS_REDUCED_DEPTH := 64
 
 # build one testbench into build/buffers/<name>, run it and require a summary with no failure
 define buffers_test
@@ -33,12 +37,13 @@ define buffers_test
 endef
 
 .PHONY: test-buffers test-buffers-sram test-buffers-sram-macros test-buffers-pool \
-	test-buffers-load test-buffers-drain
+	test-buffers-load test-buffers-drain test-buffers-sram-macros-reduced test-buffers-pool-reduced
 
-# the five builds are independent, so they run side by side
+# the builds are independent, so they run side by side
 test-buffers:
 	$(MAKE) -f $(BUFFERS_MK) -j5 --no-print-directory BUILD=$(BUILD) test-buffers-sram test-buffers-sram-macros \
-		test-buffers-pool test-buffers-load test-buffers-drain
+		test-buffers-pool test-buffers-load test-buffers-drain test-buffers-sram-macros-reduced \
+		test-buffers-pool-reduced
 
 test-buffers-sram:
 	$(call buffers_test,sram,tb_sram,rtl/ppl_sram_sp.sv $(BUFFERS_DIR)/tb_sram.sv,)
@@ -49,6 +54,14 @@ test-buffers-sram-macros:
 
 test-buffers-pool:
 	$(call buffers_test,pool,tb_buffer_pool,$(BUFFERS_POOL_FILES) $(BUFFERS_DIR)/tb_buffer_pool.sv,)
+
+test-buffers-sram-macros-reduced:
+	$(call buffers_test,sram_macros_reduced,tb_sram,$(BUFFERS_MACRO_FILES) rtl/ppl_sram_sp.sv \
+		$(BUFFERS_DIR)/tb_sram.sv,-DSYNTHESIS -GDepth=$(BUFFERS_REDUCED_DEPTH))
+
+test-buffers-pool-reduced:
+	$(call buffers_test,pool_reduced,tb_buffer_pool,$(BUFFERS_POOL_FILES) $(BUFFERS_DIR)/tb_buffer_pool.sv,\
+		-GDepth=$(BUFFERS_REDUCED_DEPTH))
 
 test-buffers-load:
 	$(call buffers_test,load,tb_load,$(BUFFERS_LOAD_FILES) $(BUFFERS_DIR)/buffers_ref_pkg.sv \
