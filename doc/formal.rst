@@ -284,14 +284,16 @@ Limits
 
 The depths cover a few jobs each, so ``seq`` never wraps past 2^8 in a proof, and the progress bounds are proved only within the stated depth and at the stated environment bounds. Compute and drain are an in-order queue here, and their own order is left to the top-level tests. The queue harness never clears the descriptor ring, and its descriptors differ only in the tag.
 
-Bank routing and the load peak
-------------------------------
+Bank routing, the load peak and the Winograd kernels
+----------------------------------------------------
 
-Two harnesses check data paths whose faults can hide behind an X. A select past the end of a packed array reads X by the language rules, but Verilator reads it as zero, so a fault that only adds such a read passes every simulation. The proofs treat each X as a value the solver may choose freely in every cycle, which is how the synthesized logic can behave.
+Three harnesses check data paths whose faults can hide behind an X. A select past the end of a packed array reads X by the language rules, but Verilator reads it as zero, so a fault that only adds such a read passes every simulation. A write past the end of an unpacked array is dropped by the language rules and by Verilator, while yosys turns it into a write of X to element 0. The proofs treat each X as a value the solver may choose freely in every cycle, which is how the synthesized logic can behave.
 
 ``ppl_formal_pool_bank`` drives the four lane ports of one ``ppl_buffer_pool_bank`` from free inputs, with the writes on ports 0 and 2 as in ``ppl_buffer_pool``. The bank's buffer and bank number and a watched offset are captured while the reset is asserted and are free. The proof assumes that at most one valid lane addresses the bank in a cycle, which is the rule of the pool. The harness keeps the last word that a lane wrote to the watched offset. When a later lane of a read port reads that offset, the bank's read data in the next cycle must equal the kept word. Because the SRAM contents start free, this fails when a write lands on another offset, carries other data or is dropped, when a read writes, or when any other access disturbs the watched word. The SRAM is ``ppl_sram_sp`` as synthesized, 512 words of 40 bits built from the ``fakeram7_256x32`` and ``fakeram_512x8`` models in ``syn/macros``.
 
 ``ppl_formal_load_peak`` runs the whole ``ppl_load`` with the default configuration of two contexts. Nothing is abstracted. Jobs of 12 points are offered at free times with a free direction. The harness answers the read requests in order with three beats each, at free times and with free sample data, and the claim, request and loaded handshakes are free. Read errors and rejected jobs do not occur. For every job the harness forms the load peak P_(-1) of the specification (section "Dynamic scaling") from the beats it sent, with the words formed as in section "Load", so Q is negated exactly for an inverse job. At every loaded handshake all beats of the job must have been sent and ``loaded_o.peak`` must equal that value.
+
+``ppl_formal_winograd`` holds two copies of ``ppl_butterfly_radix3`` and two of ``ppl_butterfly_radix5`` at the widths used in ``ppl_butterfly_kernel`` (20-bit terms, 24-bit sums). All four take the same free terms and rounding half, with the radix-3 copies on the first three terms and bit 0 of the half. The kernels have no reset, so every register of each copy starts from its own free value. Both kernels have four register stages from the terms to the sums. From step 4 on, every register on the path has been loaded from the inputs, and the two copies of each kernel must then give equal sums. This holds only when the sums are a function of the inputs alone, so it fails when an X or a value older than four cycles reaches a sum. Because the start state is free, the check at step 4 already covers every state that a later step can reach. The depth of 8 checks steps 4 to 7.
 
 The ``.sby`` script runs ``setundef -anyseq`` right after ``proc``. ``read_slang`` turns a constant select out of range into an x constant, and without this step the ``opt_expr`` pass inside ``prep`` picks a value for it (``a | x`` becomes all ones, and a multiplexer with an x select takes its first input). SymbiYosys replaces only the x bits that are left after the script with free values.
 
@@ -314,13 +316,17 @@ The ``.sby`` script runs ``setundef -anyseq`` right after ``proc``. ``read_slang
      - the second job is loaded with a nonzero peak
      - reached at step 19 of 20
      - 61 s
+   * - ``winograd``
+     - the two copies of each kernel give equal sums from step 4
+     - 8
+     - 50 s
 
-All three tasks run with ``smtbmc bitwuzla``. The first job can be loaded at step 16 at the earliest and the second at step 19, so the peak proof covers two jobs in the two contexts. The CPU times were measured on the shared machine under load. The load tasks write their counterexample through ``yosys sim`` (``vcd_sim``), because smtbmc takes minutes to dump a trace of the whole load.
+All four tasks run with ``smtbmc bitwuzla``. The first job can be loaded at step 16 at the earliest and the second at step 19, so the peak proof covers two jobs in the two contexts. The CPU times were measured on the shared machine under load. The bank and load tasks write their counterexample through ``yosys sim`` (``vcd_sim``), because smtbmc takes minutes to dump a trace of the whole load. The kernel task leaves the trace to smtbmc, because ``yosys sim`` does not finish replaying its witness.
 
-These proofs were shown to fail on the planted faults m59 and m47 of ``dv/mutants/mutants.tsv``, whose port and beat loops run one step past the end of their packed arrays. ``pool_bank`` fails at step 3 and ``load_peak`` at step 16, and both pass on the unchanged RTL.
+These proofs were shown to fail on the planted faults m59 and m47 of ``dv/mutants/mutants.tsv``, whose port and beat loops run one step past the end of their packed arrays. ``pool_bank`` fails at step 3 and ``load_peak`` at step 16, and both pass on the unchanged RTL. ``winograd`` fails at step 4 on m41 and m42, whose part loops in ``ppl_butterfly_radix3`` and ``ppl_butterfly_radix5`` write one element past their two-element registers (``u_q``, ``v_q`` and ``double_q``, and ``all_q``, ``factor_q`` and ``quad_q``). It also fails, as does its simulation, when ``zero_q[2]`` of ``ppl_butterfly_radix3`` keeps its own value instead of taking ``zero_q[1]``, a fault tried in a copy of the RTL.
 
-``ppl_formal_data_tb`` runs both harnesses under Verilator with the concurrent assertions of the harnesses and of ``ppl_load`` enabled. The bank harness gets 20,000 cycles of random lane traffic with offsets below 4, so that reads of the watched offset follow writes to it. The load harness gets 20 runs of 1,000 cycles from reset at three paces, with full-scale, small and random samples. A harness fails when it counts an assertion failure, or when it checked no read of the watched offset or loaded no forward or no inverse job. The planted faults above pass this simulation, because Verilator reads the extra word as zero.
+``ppl_formal_data_tb`` runs the three harnesses under Verilator with the concurrent assertions of the harnesses and of ``ppl_load`` enabled. It is built with ``--x-assign unique --x-initial unique`` and run with ``+verilator+rand+reset+2`` and seed 1 (``DATA_SIM_SEED``), so every register without a reset starts from a random value and the two copies of each kernel start apart. The bank harness gets 20,000 cycles of random lane traffic with offsets below 4, so that reads of the watched offset follow writes to it. The load harness gets 20 runs of 1,000 cycles from reset at three paces, with full-scale, small and random samples. The kernel harness gets new terms in every one of the about 40,000 cycles of the run, a quarter of them at the most negative and a quarter at the most positive term. A harness fails when it counts an assertion failure, or when it checked no read of the watched offset, loaded no forward or no inverse job, checked no kernel sums, or saw the copies agree in all of the first four cycles, which would mean that the start state was not random. The planted faults above pass this simulation, because Verilator reads the extra word as zero and drops the extra write.
 
-``make -f dv/formal/data.mk formal-data`` runs the three tasks with two jobs and then the simulation, and ``make formal`` includes it. One task runs as ``make -f dv/formal/data.mk formal-data-load_peak``, and the simulation alone as ``formal-data-sim``. Logs and counterexamples go to ``build/formal-data``.
+``make -f dv/formal/data.mk formal-data`` runs the four tasks with two jobs and then the simulation, and ``make formal`` includes it. One task runs as ``make -f dv/formal/data.mk formal-data-load_peak``, and the simulation alone as ``formal-data-sim``. Logs and counterexamples go to ``build/formal-data``.
 
-The peak proof uses one size and no read errors, so the peak of a failed job and the load maps of larger sizes are left to ``make test-buffers-load``. The bank proof checks one bank alone, and the lane registers and read return of ``ppl_buffer_pool`` are left to ``make test-buffers-pool``.
+The peak proof uses one size and no read errors, so the peak of a failed job and the load maps of larger sizes are left to ``make test-buffers-load``. The bank proof checks one bank alone, and the lane registers and read return of ``ppl_buffer_pool`` are left to ``make test-buffers-pool``. The kernel proof shows only that the sums depend on the inputs alone, and their values are left to ``make test-datapath``.

@@ -5,6 +5,7 @@ module ppl_formal_data_tb;
   localparam int unsigned BankCycles = 20000;
   localparam int unsigned LoadRuns = 20;
   localparam int unsigned LoadCycles = 1000;
+  localparam int unsigned TermWidth = OperandWidth + 2;
   localparam int unsigned NumPoolPorts = 4;
   localparam int unsigned Seed = 1;
   // few offsets, so that reads of the watched offset follow writes to it
@@ -141,6 +142,40 @@ module ppl_formal_data_tb;
     end
   end
 
+  // winograd kernels
+  logic signed [TermWidth-1:0] term_re[5];
+  logic signed [TermWidth-1:0] term_im[5];
+  logic        [          1:0] half;
+
+  ppl_formal_winograd #(
+      .TermWidth(TermWidth)
+  ) u_winograd (
+      .clk_i    (clk),
+      .term_re_i(term_re),
+      .term_im_i(term_im),
+      .half_i   (half)
+  );
+
+  // extreme terms besides random ones
+  function automatic logic signed [TermWidth-1:0] random_term();
+    case ($urandom % 4)
+      0: return {1'b1, (TermWidth - 1)'(0)};
+      1: return {1'b0, {(TermWidth - 1) {1'b1}}};
+      default: return TermWidth'($urandom);
+    endcase
+  endfunction
+
+  initial begin
+    forever begin
+      for (int leg = 0; leg < $size(term_re); leg++) begin
+        term_re[leg] = random_term();
+        term_im[leg] = random_term();
+      end
+      half = 2'($urandom);
+      @(negedge clk);
+    end
+  end
+
   // one result per harness
   initial begin
     int passed;
@@ -158,6 +193,10 @@ module ppl_formal_data_tb;
     else failed++;
     $display("load peak: %0d assertion failures, %0d jobs loaded, %0d of them inverse",
              u_load_peak.failures, u_load_peak.jobs, u_load_peak.inverse_jobs);
+    if (u_winograd.failures == 0 && u_winograd.checks != 0 && u_winograd.differences != 0) passed++;
+    else failed++;
+    $display("winograd: %0d assertion failures, %0d cycles checked, %0d differing before the fill",
+             u_winograd.failures, u_winograd.checks, u_winograd.differences);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
