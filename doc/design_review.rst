@@ -112,3 +112,8 @@ The plan was reviewed before design work began by reviewers who had only the req
      - low
      - A freed slot is reused in the cycle of the last R beat or the B that frees it, and the specification states the bound as 8 samples per (L + 1) cycles for a load and per (L + 2) for an output.
      - ``stride_rate``, ``make test-dma-rate``
+   * - 21
+     - The butterfly kernel laid out alone missed the slow corner on its port paths. Placed with estimated parasitics, an input arriving at 35 % of the period went through the tie correction of the twiddle products, the radix selection and a 21-bit add into the first-level register at -81.0 ps, and the last level register went through a 24-bit add and the output radix selection to the output at -45.7 ps.
+     - medium
+     - The kernel registers its terms right after the tie correction and registers its lane sums. The butterfly latency stays at 10 cycles, because the first radix-2 level and the rotation sums share one stage and the store step moved into the butterfly's output stage.
+     - ``make test-datapath``, ``perf`` (turnaround 14 cycles, throughput run 13,933 cycles), the kernel placed alone at +236.4 ps

@@ -187,12 +187,14 @@ The synthesized top is far beyond what the machines here can place and route in 
 
    TMPDIR=/tmp make pnr-ppl_regs JOBS=8
 
-A unit's die is sized from its cell area at 45 % utilization. Modules with wide struct ports and little logic (``ppl_plan``, ``ppl_regs``, ``ppl_completion``, ``ppl_butterfly_cmul``) use 20 % so that the die edge holds their pins, and the buffer pool uses 25 % and a placement density of 0.45 to leave channels between its 96 macros. Its global placement runs without routability inflation, which kept reverting between the macro rows. The detailed router of the buffer pool needs more memory than a 24 GB machine gives it. In both runs it was stopped by the kernel at 18 GB, one tenth of the way through its first iteration, after global routing had closed with positive slack. ``syn/pnr/pdn.tcl`` is the platform's power grid with its M5 straps at half the pitch, because the 4.18 um wide ``fakeram_512x8`` otherwise falls between two straps wherever the macro placer puts it.
+A unit's die is sized from its cell area at 45 % utilization. Modules with wide struct ports and little logic (``ppl_plan``, ``ppl_regs``, ``ppl_completion``, ``ppl_butterfly_cmul``) use 20 % so that the die edge holds their pins, and the buffer pool uses 25 % and a placement density of 0.45 to leave channels between its 96 macros. Its global placement runs without routability inflation, which kept reverting between the macro rows. The detailed router of the full buffer pool needs more memory than a 24 GB machine gives it. Its first two runs shared the machine with other layouts and were stopped by the kernel at 18 GB, one tenth of the way through the first iteration. The third ran alone with eight router threads. Track assignment alone took it to 21 GB, and the kernel stopped it at 24.4 GB, one fifth of the way through the first iteration, after global routing had again closed with +6.5 ps. Fewer threads would not have saved enough, because the memory before the first routing worker was already 21 GB. The pool is therefore laid out in two smaller pieces from the same config and SDC. ``ppl_buffer_pool_bank`` is one bank with its three macros and its port selection, at 20 % utilization because its four 8-lane ports need 1,750 pins. ``ppl_buffer_pool_reduced`` is ``ppl_buffer_pool`` with ``Depth`` set to 64 words a bank (``VERILOG_TOP_PARAMS``), so each bank is two ``fakeram_64x20`` macros side by side. It keeps the free list, the port registers, the crossbars of all 32 banks and the read return of all four buffers, and differs from the full pool only in the offset width at each bank and in the macros. The full pool stays available as ``make pnr-ppl_buffer_pool`` but is not part of ``PNR_UNITS``. ``syn/pnr/pdn.tcl`` is the platform's power grid with its M5 straps at half the pitch, because the 4.18 um wide ``fakeram_512x8`` otherwise falls between two straps wherever the macro placer puts it.
 
 Unit constraints
 ~~~~~~~~~~~~~~~~
 
 Every unit runs at 614.4 MHz (1,627.6 ps) at the WC and BC corners, with 30 ps of setup and 10 ps of hold uncertainty. Every input and output has a maximum delay of 35 % of the period (569.7 ps) and a minimum delay of 15 ps, the clock-to-q of a neighbour's register at the fast corner. A path that crosses a unit boundary therefore keeps 65 % of the period inside the unit. The exception is ``ppl_butterfly_cmul``, whose inputs are driven by registers of ``ppl_butterfly`` through at most two gates, so they carry 15 % of the period (``PNR_INPUT_SHARE`` in ``syn/syn.mk``). With 35 % its first partial products missed the slow corner by 207 ps after routing (``make pnr-ppl_butterfly_cmul``). Units whose ports are registered meet this with room to spare, and a combinational port path must fit its share. The delays are given against the clock pin of one register of the unit (``-reference_pin``), because a neighbour's registers sit on the same clock tree. After clock tree synthesis the port delays then carry the unit's own insertion delay. Against the ideal edge every registered input became a hold violation of about the insertion delay, which the hold repair could not buffer away.
+
+The butterfly kernel's worst paths ran through its ports. Placed alone with estimated parasitics at the WC corner (the flow's ``place`` target with the unit config of ``make pnr-ppl_butterfly_kernel``), the kernel before its port registers read -81.0 ps from the input ``exact_i[2]`` through the tie correction of the twiddle products, the radix selection and the 21-bit first-level add into ``v_q``, and -45.7 ps from the last level register through a 24-bit add and the output radix selection to ``sum_re_o``. Its first global routing had read -35.4 ps. The kernel now registers its terms right after the tie correction and registers its lane sums, at unchanged butterfly latency, because the first radix-2 level and the eighth-turn rotation sums now share stage 5 and the store step moved into the output stage of ``ppl_butterfly``. The same placement then reads +236.4 ps at WC, from ``radix_term_q`` into ``u_q``, and every port path has more than 800 ps. The kernel has not been laid out since.
 
 ``rst_ni`` is timed like any other input here, so its recovery and removal checks are part of every unit's slack. The synthesis SDC of the whole top leaves the reset untimed, because there its net is unbuffered.
 
@@ -201,4 +203,4 @@ Logic that is not laid out is the glue of the parents: ``ppl_fft_top``, ``ppl_co
 Whole top
 ~~~~~~~~~
 
-A global placement of the whole top with estimated parasitics has not been tried, so no figure for it exists. The top has about 484,000 cells, more than eight times the largest unit placed here (the load window, 56,051 cells).
+A global placement of the whole top with estimated parasitics was not run, so no figure for it exists. It is not needed for the unit-by-unit layout, and its memory would crowd out the unit runs on a 24 GB machine. The top has about 484,000 cells, more than eight times the largest unit placed here (the load window, 56,051 cells).

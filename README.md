@@ -54,7 +54,7 @@ make mutants MUTANT_JOBS=6
 
 These are the commands that CI runs through `.ci/run`. `make coverage` runs `make test` with coverage instrumentation and then merges and checks the data, so the suite runs once. `make test` runs the unit testbenches under `dv/unit/`, the reference model's self-check, every top-level test with its fixed seed, including the throughput and small-job measurements of the `perf` test, and the accuracy run. The testbench is constrained-random, and its `randomize()` calls need the z3 solver. `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and their simulation. `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks that its test fails, or proves it equivalent, either because both copies elaborate to an identical netlist or with eqy. `doc/verification.rst` is the test plan.
 
-Outside CI, `make regress SEEDS=n COVERAGE=` runs every top-level test on n fresh seeds without coverage instrumentation, `make synth` synthesizes the whole top, `make pnr` lays out each unit of `PNR_UNITS` (`make pnr-<module>` one of them, `make pnr-table` the table below) and `make gls` runs the synthesized netlist. Other targets are `make accuracy` and `make accuracy-model`.
+Outside CI, `make regress SEEDS=n COVERAGE=` runs every top-level test, or those named in `REGRESS_TESTS`, on n fresh seeds without coverage instrumentation, `make synth` synthesizes the whole top, `make pnr` lays out each unit of `PNR_UNITS` (`make pnr-<module>` one of them, `make pnr-table` the table below) and `make gls` runs the synthesized netlist (`make gls-rtl` runs the same testbench on the RTL in Verilator). Other targets are `make accuracy` and `make accuracy-model`. Every target writes under `build`, or under the folder given as `BUILD=<dir>` on the make command line.
 
 ## Measured results
 
@@ -74,7 +74,8 @@ Outside CI, `make regress SEEDS=n COVERAGE=` runs every top-level test on n fres
 | drain idle cycles between back-to-back 12-point jobs | at most 2 | 3 (drain testbench) | `make test-buffers-drain` |
 | client rate at strides 1 to 4, load and output | one beat a cycle, except the precoding drain losses above | one beat a cycle | `make test-top` (stride_rate) |
 | rate at strides of 5 or more, L-cycle memory | 8 samples per (L + 1) cycles (load), per (L + 2) cycles (output) | the specification's bound | `make test-top` (stride_rate), `make test-dma-rate` |
-| top-level tests on fresh seeds, 40 per test | 968 runs, 928 passed, 40 failed, every failure `stride_rate` on the known drain loss | no failure outside the known issues | `make regress SEEDS=n COVERAGE=` |
+| top-level tests on fresh seeds, 2 per test (commit 4311b34) | 50 runs, 48 passed, 2 known issues (`stride_rate` on the known drain loss), 0 failed | no failure outside the known issues | `make regress SEEDS=2 COVERAGE=` |
+| top-level tests on fresh seeds, 40 per test (commit 84f051e, before the known-failure match and the kernel's port registers) | 968 runs, 928 passed, 40 failed, every failure `stride_rate` on the known drain loss | no failure outside the known issues | `make regress SEEDS=40 COVERAGE=` |
 | line and branch coverage, unit and top-level suites merged | 99.3 % of lines, 99.7 % of branches | 90 % | `make coverage` |
 | cover points of the test plan | 336 of 336 bins hit | every bin | `make coverage` |
 | worst setup slack after synthesis, slow corner, 1,627.6 ps clock, before placement | +249.3 ps | 0 ps or more | `make synth` |
@@ -83,7 +84,7 @@ Outside CI, `make regress SEEDS=n COVERAGE=` runs every top-level test on n fres
 | synthesized top started from X in Icarus: control outputs after reset | every one known (13 of 15 control output bits at X before reset), register read accepted in the first cycle after reset | every one known | `make gls` |
 | synthesized top, six jobs (128, 60 and 128 points, both directions, strides 1 to 6, one fenced) | 6 records and 564 output samples bit-exact, no word between samples written | bit-exact | `make gls` |
 
-The synthesis and gate-level figures are from commit 807b817, and the RTL has not changed since. Cells and area per unit after synthesis (`make synth`, hierarchical, so small modules count in their parent):
+The synthesis and gate-level figures are from commit 807b817. The butterfly kernel's port registers and the pool's depth parameter came later, and the whole top has not been synthesized or run at gate level since. Cells and area per unit after synthesis (`make synth`, hierarchical, so small modules count in their parent):
 
 | unit | cells | area (um^2) |
 |---|---|---|
@@ -101,7 +102,7 @@ The synthesis figures come from the stock OpenROAD flow with ideal clocks and no
 
 ## Layout
 
-`make pnr` takes each unit of `PNR_UNITS` through the stock OpenROAD flow on ASAP7 as the top of its own die, from one config and one SDC (`syn/pnr`), at 614.4 MHz at the WC and BC corners, with a maximum and a minimum delay on every port (`doc/synthesis.rst`). The table is `make pnr-table` over the units whose runs finished. The registers, address generator, plan and completion stage were laid out from commit 82b48cb and the other rows from commit 807b817, and the RTL of every row has not changed since. Slack is in ps, and a runtime is the wall time of the last flow invocation on a machine shared with the test suites and other layouts.
+`make pnr` takes each unit of `PNR_UNITS` through the stock OpenROAD flow on ASAP7 as the top of its own die, from one config and one SDC (`syn/pnr`), at 614.4 MHz at the WC and BC corners, with a maximum and a minimum delay on every port (`doc/synthesis.rst`). The table is `make pnr-table` over the units whose runs finished. The registers, address generator, plan and completion stage were laid out from commit 82b48cb, the DMA, drain index and complex multiplier from commit 807b817, the job queue and load map from commit 6e788f0 and the pool bank from commit b2a211c, and the RTL of every row has not changed since. Slack is in ps, and a runtime is the wall time of the last flow invocation on a machine shared with the test suites and other layouts.
 
 | unit | cells | area (um^2) | utilization | WC setup | WC hold | BC setup | BC hold | unrouted nets | DRC | runtime | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -112,36 +113,42 @@ The synthesis figures come from the stock OpenROAD flow with ideal clocks and no
 | ppl_dma | 8946 | 1170.2 | 48.2 % | 190.7 | 3.2 | 348.9 | 4.7 | 0 | 0 | 58:47.62 | 3.1 GB |
 | ppl_drain_index | 9713 | 1395.9 | 45.8 % | 161.6 | 10.4 | 631.6 | 6.1 | 0 | 0 | 50:30.26 | 6.2 GB |
 | ppl_butterfly_cmul | 10982 | 1355.5 | 20.5 % | 32.3 | 16.4 | 724.6 | 7.4 | 0 | 0 | 48:07.92 | 4.7 GB |
+| ppl_buffer_pool_bank | 2100 | 1072.5 | 21.7 % | 186.5 | 72.9 | 599.5 | 17.3 | 0 | 0 | 26:06.28 | 2.9 GB |
+| ppl_job_queue | 15597 | 2346.6 | 45.8 % | 299.5 | 5.9 | 684.3 | 5.7 | 0 | 0 | 50:26.07 | 5.5 GB |
+| ppl_load_map | 12336 | 1849.8 | 46.1 % | 131.4 | 1.9 | 616.3 | 4.7 | 0 | 0 | 52:57.53 | 4.7 GB |
+The complex multiplier missed the slow corner by 207.3 ps in its first attempt, with its inputs given 35 % of the period like every other port. They are driven by registers of `ppl_butterfly` through at most two gates, and with 15 % for them (`PNR_INPUT_SHARE` in `syn/syn.mk`) the second attempt closed with +32.3 ps, so the row above is that attempt. The inputs of the multiplier are still driven that way in the current RTL.
 
-The complex multiplier missed the slow corner by 207.3 ps in its first attempt, with its inputs given 35 % of the period like every other port. They are driven by registers of `ppl_butterfly` through at most two gates, and with 15 % for them (`PNR_INPUT_SHARE` in `syn/syn.mk`) the second attempt closed with +32.3 ps, so the row above is that attempt.
+The pool bank's runtime covers detailed routing and the stages after it, which were resumed after a stop. The stages before took 11 minutes 54 seconds.
+The job queue's second attempt was stopped in detailed routing to leave the machine to the buffer pool and then resumed from its global routing, so its runtime covers detailed routing and the stages after it. The stages before took about 28 minutes.
 
-The other units did not finish, mostly because the detailed router needs more memory than the 24 GB machine had left beside the other runs:
+The full buffer pool (52,701 cells with 96 macros) missed after three attempts and is no longer in `PNR_UNITS`. Its best figure is +6.5 ps WC setup after global routing, reached in the second and third attempts (25 % utilization, density 0.45, no routability inflation). The first two detailed routings shared the machine with other layouts and were killed for memory at 18 GB. The third ran alone with eight router threads, reached 21 GB in track assignment before any routing worker started, and was killed by the kernel at 24.4 GB, one fifth of the way through its first iteration. The pool is therefore laid out as one bank with its macros and port selection (`ppl_buffer_pool_bank`, the row above) and as a reduced pool of 64 words a bank on two `fakeram_64x20` macros each (`ppl_buffer_pool_reduced`), which keeps the free list, the port registers, the crossbars of all 32 banks and the read return of all four buffers. The full pool of 512 words a bank was not laid out.
+
+The other units have not finished:
 
 | unit | attempts | best figure | what stopped it |
 |---|---|---|---|
-| ppl_buffer_pool (52,701 cells with 96 macros) | 2 | +6.5 ps WC setup after global routing (25 % utilization, density 0.45, no routability inflation) | detailed router killed for memory at 18 GB, twice, in its first iteration. The first attempt's routability-driven global placement did not converge at 35 % utilization. |
-| ppl_butterfly_kernel | 1 | -35.4 ps WC setup after global routing | detailed router killed for memory at 13 GB, 80 % through its first iteration |
-| ppl_job_queue | 1 | +277.4 ps WC setup after global routing | detailed routing still running when these figures were taken, after being paused twice to leave memory for the others |
-| ppl_twiddle | 1 | +273.6 ps WC setup after global routing | detailed routing still running when these figures were taken, after being paused to leave memory for the others |
+| ppl_buffer_pool_reduced (about 47,000 cells with 64 macros) | 0 | none | not run. It is the next large unit to lay out alone. |
+| ppl_butterfly_kernel (44,898 cells) | 1 | +236.4 ps WC setup after placement with the port registers of the current RTL, -35.4 ps after global routing before them | the first attempt's detailed router was killed for memory at 13 GB beside other layouts. The failing paths ran through the kernel's ports and were fixed in the RTL at unchanged latency (`doc/synthesis.rst`). The current RTL has been placed but not routed. |
+| ppl_twiddle (22,509 cells) | 1 | +273.6 ps WC setup after global routing | detailed routing still running when the first attempt's figures were taken, after being paused to leave memory for the others |
 | ppl_load_window (56,051 cells) | 1 | none | stopped after global placement to leave memory for the buffer pool |
-| ppl_drain_window (62,289 cells), ppl_load_map | 0 | none | not run |
+| ppl_drain_window (62,289 cells) | 0 | none | not run |
 
-The parents' own glue (`ppl_fft_top`, `ppl_compute`, `ppl_butterfly`, `ppl_load`, `ppl_drain` and the modules they flatten) is not laid out, and its slack is the one from `make synth`.
+A global placement of the whole top was not run. It is not needed for the unit-by-unit layout, and its memory would crowd out the unit runs. The parents' own glue (`ppl_fft_top`, `ppl_compute`, `ppl_butterfly`, `ppl_load`, `ppl_drain` and the modules they flatten) is not laid out, and its slack is the one from `make synth`.
 
 ## Known issues
 
-- The drain of precoding sizes loses up to 3 cycles per job (2^a * 3^b) or 11 cycles per job (with a factor of 5, worst at 2,700 points) where neighbouring outputs share banks, so such a drain moves slightly fewer than four words a cycle. A larger window and a start threshold were tried and cost more than they saved, and two insertions a cycle would save 34 cycles over all 53 sizes for about 4 % more drain cells (`make test-buffers-drain`). The top-level case `stride_rate:123` fails on it (a 3,240-point output at stride 1 takes 811 cycles for 810 beats) and is kept in `make test-top` as a listed known issue.
+- The drain of precoding sizes loses up to 3 cycles per job (2^a * 3^b) or 11 cycles per job (with a factor of 5, worst at 2,700 points) where neighbouring outputs share banks, so such a drain moves slightly fewer than four words a cycle. A larger window and a start threshold were tried and cost more than they saved, and two insertions a cycle would save 34 cycles over all 53 sizes for about 4 % more drain cells (`make test-buffers-drain`). The top-level case `stride_rate:123` fails on it (a 3,240-point output at stride 1 takes 811 cycles for 810 beats). It is kept in `make test-top` as a listed known issue, and `make regress` counts a `stride_rate` run on any seed as this issue only when that check is its one failure.
 - The throughput run meets its target with 67 cycles to spare. The compute stage is busy for every cycle it can be, so more margin needs the first load or the last drain to be hidden.
 - The cell count has not been reduced. The multipliers, the load and drain windows and the bank crossbars dominate it (`doc/synthesis.rst`), and none of them was replaced by a smaller structure.
 - `SAT_COUNT` cannot reach its hold at 65,535 through the ports. A 4,096-point job has at most 57,344 conversions that can clamp (pass 0 never clamps), and the most found by search is about 20,700. The hold is tested in the drain unit test from an intake count near 65,535 (`make test-buffers-drain`), and the compute stage's own hold is the one line of `ppl_compute` that coverage does not reach.
 - Coverage reads 0 on a case item or `if` arm of a function that ends in `return`, and Verilator places no points in package functions, so `ppl_pkg` and `ppl_plan_pkg` are outside the figures (`doc/verification.rst`). `ppl_dma_split.sv` handles a zero stride that the descriptor check already rejects, and no test drives it.
 - The SymbiYosys proofs are bounded, except the buffer-pool ownership proof, which is by induction. Stalls in the load and drain maps are proved at 12 and 36 points only, the DMA proofs use reduced configurations, the progress bounds hold for a bus that answers within one or two cycles, and compute and drain are abstracted in the order proofs (`doc/formal.rst`).
 - The reference model's self-check allows 2 lsb instead of 1 lsb on full-scale DC and alternating-sign inputs at precoding sizes, and 1.25 lsb rms instead of 1.0 on impulses. The tighter bounds were missed by 1.05 lsb at 972 and 1,944 points and by 1.045 lsb at 1,024 points, and the figures were traced by hand through the specification's arithmetic (`make test-model`).
-- Constrained-random draws do not reach the sizes uniformly (128 points comes up in about 20 % of free draws), so the directed sweeps `fft_sizes` and `precoding_sizes` carry every size. `make regress` does not read `TOP_KNOWN_ISSUES`, and `stride_rate` fails on every seed because its sizes are fixed, so a new fault in that test's checks would hide behind the known one.
-- The layout is incomplete, so release 1.0 is not marked. Of the 14 units of `make pnr`, the rows of the layout table finished clean. The buffer pool missed after two attempts (best figure +6.5 ps after global routing, its detailed router needing more than 18 GB), and the butterfly kernel, twiddle unit, load window, drain window and load map have not finished or not run (see Layout). No global placement of the whole top was tried (`doc/synthesis.rst`).
-- The gate-level test runs six good jobs in dynamic mode. It drives no bus error, rejected descriptor, fixed or unscaled mode or reset in mid-traffic, so those paths are checked on the RTL only. `make gls` runs outside CI: synthesis took 48 minutes and the Icarus compile and both runs 6 minutes 38 seconds in 5.3 GB, on a machine shared with layout runs. The Verilator route with Liberty cells was dropped after the flat 190 MB netlist passed 10.8 GB in Verilator.
-- Of the deliberate test bugs in `dv/mutants/mutants.tsv`, two rows are waived (m10 and m29), each with its reason in the table, and 11 are proved equivalent instead of being caught by a test (m15, m23, m26, m32, m34, m41, m42, m44, m54, m58, m61). m47 and m59 add only out-of-range reads, which Verilator folds to zero, so they are caught by the bounded proofs of `formal-data`, which leave every unknown value free, and not by a simulation.
-- The top-level scoreboard matches an output burst to the first active job whose output span holds it, which is wrong where two jobs' outputs overlap, as the specification allows. The `in_place` test sets the scoreboard aside for its overlapping pairs and checks them with its own monitor.
+- Constrained-random draws do not reach the sizes uniformly (128 points comes up in about 20 % of free draws), so the directed sweeps `fft_sizes` and `precoding_sizes` carry every size.
+- The layout is incomplete, so release 1.0 is not marked. Of the 15 units of `make pnr`, the 10 rows of the layout table finished clean. The full buffer pool missed after three attempts (best figure +6.5 ps WC setup after global routing, its detailed router killed at 24.4 GB when alone) and is replaced in `PNR_UNITS` by one bank, which finished clean, and a pool of 64 words a bank, which has not run. The butterfly kernel (placed at +236.4 ps with its port registers, not routed), the twiddle unit, the load window and the drain window have not finished or not run (see Layout). No global placement of the whole top was run (`doc/synthesis.rst`).
+- `make gls` has not been run on the current RTL. The last netlist (commit 807b817) predates the kernel's port registers, and the synthesis that a new run needs (48 minutes) did not fit beside the buffer pool's layout, which needed the whole machine. The gate-level job test now adds to its six good dynamic jobs a job ended by an R error, a rejected descriptor, and a reset in mid-traffic followed by register set-up and a job. This test has run only on the RTL (`make gls-rtl`, both tests pass) and on no netlist. On the RTL the job test grew from 1,242 to 1,963 cycles, so the Icarus compile and both runs, 6 minutes 38 seconds in 5.3 GB before, are expected to take about 9 to 11 minutes. Fixed and unscaled modes are still not driven at gate level. The Verilator route with Liberty cells was dropped after the flat 190 MB netlist passed 10.8 GB in Verilator.
+- Of the deliberate test bugs in `dv/mutants/mutants.tsv`, two rows are waived (m10 and m29), each with its reason in the table, and 9 are proved equivalent instead of being caught by a test (m15, m23, m26, m32, m34, m44, m54, m58, m61). m47 and m59 add only out-of-range reads, which Verilator folds to zero, and m41 and m42 add only out-of-range writes, which Verilator drops while Yosys turns them into writes of an unknown value to element 0. These four are caught by the bounded proofs of `formal-data`, which leave every unknown value free, and not by a simulation. m41 and m42 were proved equivalent until the Winograd kernels took registered terms, after which eqy no longer could.
+- The top-level scoreboard gives each output burst to the job whose next burst it is, and orders jobs only where their outputs share a sample word. Two active jobs whose output spans interleave without a shared word (two stride-3 outputs offset by one word, say) and whose next bursts coincide are reported as an ambiguous burst, because the specification fixes no order between them. No test places such jobs. Load bursts are still matched by address to the first active job whose input span holds them, which would be wrong for two active jobs with overlapping inputs. The first output AW of a job is checked against every earlier load only by the `in_place` test's own monitor.
 - A `DRING_PROD` written back below a value it held one or two cycles earlier lets the queue fetch past the new value. The specification requires software to only advance `DRING_PROD`, and the queue's assertion `a_no_fetch_past_prod` stops a simulation that breaks that rule. Holding fetch decisions for two cycles after every doorbell write would remove the case, at the cost of delaying fetches while doorbells come every two cycles, and was not done.
 - `.ci/run` took 47 minutes on a clean clone with an empty HOME, on an eight-core machine shared with four layout runs, and failed there because the eqy proof of m61 ran past its 25-minute limit with one job. The previous landing's CI run took 36 minutes. Each proof now starts before the test runs and takes half the cores, and the limit is 40 minutes. With the proofs on every core, `make mutants MUTANT_JOBS=6` then passed on a clean clone of the same machine in 17 minutes 44 seconds (56 rows), and lint, elab, formal and coverage had passed in the first run. Both runs are above the half hour that CI aims at, and its time on an idle machine was not measured.
 
