@@ -695,6 +695,11 @@ module ppl_gls_tb;
     return record;
   endfunction
 
+  // the last batch runs on fresh rings after the reset
+  function automatic int ring_of(input int batch);
+    return batch == LastBatch ? 1 : 0;
+  endfunction
+
   // descriptors on their rings, inputs, and outputs filled so that any write shows
   task automatic place_jobs();
     int count[NumRingSets];
@@ -703,7 +708,7 @@ module ppl_gls_tb;
     for (int b = 0; b < MemoryBeats; b++) memory[b] = '0;
     for (int r = 0; r < NumRingSets; r++) count[r] = 0;
     for (int j = 0; j < num_jobs; j++) begin
-      ring = job_batch[j] == LastBatch ? 1 : 0;
+      ring = ring_of(job_batch[j]);
       job_ring[j] = ring;
       job_index[j] = count[ring];
       count[ring]++;
@@ -750,7 +755,7 @@ module ppl_gls_tb;
   // the producer index counts on from the earlier batches on the same ring
   task automatic post_batch(input int batch, output int posted);
     int ring;
-    ring = batch == LastBatch ? 1 : 0;
+    ring = ring_of(batch);
     posted = 0;
     for (int j = 0; j < num_jobs; j++) begin
       if (job_batch[j] == batch) job_posted[j] = 1'b1;
@@ -857,14 +862,16 @@ module ppl_gls_tb;
              job_size[job], record === '0 ? "empty" : "whole");
   endtask
 
-  // the first batch, with one load error and one rejected descriptor
-  task automatic run_first_batch(inout int checked);
+  // a batch on its rings, the first one with the load error and the rejected descriptor
+  task automatic run_batch(input int batch, inout int checked);
+    int ring;
     int posted;
     bit done;
 
-    set_up_rings(0);
-    live_ring = 0;
-    post_batch(FirstBatch, posted);
+    ring = ring_of(batch);
+    set_up_rings(ring);
+    live_ring = ring;
+    post_batch(batch, posted);
     wait_records(posted, done);
     if (!done) return;
     expect_register(RegStatus, StatusIdle);
@@ -874,7 +881,7 @@ module ppl_gls_tb;
       fail($sformatf("the R error beat of job %0d was never accepted", inject_job));
 
     for (int j = 0; j < num_jobs; j++) begin
-      if (job_batch[j] != FirstBatch) continue;
+      if (job_batch[j] != batch) continue;
       check_job(j, checked);
       if (job_error[j] != ErrorNone)
         $display("gls: job %0d, expected to end with code %0d, made %0d read bursts", j,
@@ -939,29 +946,15 @@ module ppl_gls_tb;
     repeat (IdleCycles) @(posedge clk);
   endtask
 
-  task automatic run_last_batch(inout int checked);
-    int posted;
-    bit done;
-
-    set_up_rings(1);
-    live_ring = 1;
-    post_batch(LastBatch, posted);
-    wait_records(posted, done);
-    if (!done) return;
-    expect_register(RegStatus, StatusIdle);
-    if (irq !== 1'b1) fail("irq low with records returned and IRQ_CPL_EN set");
-    for (int j = 0; j < num_jobs; j++) if (job_batch[j] == LastBatch) check_job(j, checked);
-  endtask
-
   task automatic test_jobs(input string path);
     int checked;
 
     read_vectors(path);
     place_jobs();
     checked = 0;
-    run_first_batch(checked);
+    run_batch(FirstBatch, checked);
     run_reset_batch();
-    run_last_batch(checked);
+    run_batch(LastBatch, checked);
     for (int j = 0; j < num_jobs; j++) if (job_batch[j] == ResetBatch) check_cut_job(j);
     for (int j = 0; j < num_jobs; j++)
       if (stray_reads[j] + stray_writes[j] != 0)
