@@ -165,8 +165,12 @@ module ppl_gls_tb;
   endfunction
 
   // A strobed-off byte lane of a write beat carries no data, so only strobed lanes must be known.
-  function automatic bit strobed_known(input logic [DataWidth-1:0] data,
-                                       input logic [StrobeWidth-1:0] strb);
+  function automatic bit w_known(input axi_w_t w);
+    logic [  DataWidth-1:0] data;
+    logic [StrobeWidth-1:0] strb;
+    data = w.data;
+    strb = w.strb;
+    if (^strb === 1'bx || ^w.last === 1'bx) return 1'b0;
     for (int lane = 0; lane < StrobeWidth; lane++) begin
       if (strb[lane] === 1'b1 && ^data[8*lane+:8] === 1'bx) return 1'b0;
     end
@@ -175,26 +179,38 @@ module ppl_gls_tb;
 
   always @(negedge clk) begin
     if (monitor_on && rst_n === 1'b0) begin
-      if (handshakes() !== '0) fail($sformatf("VALID, READY or irq not low in reset: %b", controls()));
+      if (handshakes() !== '0)
+        fail($sformatf("VALID, READY or irq not low in reset: %b", controls()));
     end else if (monitor_on) begin
       if (unknown_bits(controls()) != 0) fail($sformatf("control outputs unknown: %b", controls()));
       if (lite_rsp.r_valid === 1'b1 && ^lite_rsp.r === 1'bx) fail("lite R data unknown");
       if (axi_req.aw_valid === 1'b1 && ^axi_req.aw === 1'bx) fail("AW unknown");
       if (axi_req.ar_valid === 1'b1 && ^axi_req.ar === 1'bx) fail("AR unknown");
-      if (axi_req.w_valid === 1'b1 &&
-          (^axi_req.w.strb === 1'bx || ^axi_req.w.last === 1'bx ||
-           !strobed_known(axi_req.w.data, axi_req.w.strb)))
-        fail("W unknown");
+      if (axi_req.w_valid === 1'b1 && !w_known(axi_req.w)) fail("W unknown");
     end
   end
 
   // register port
+  task automatic lite_response(input bit read, input logic [11:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+
+    do @(negedge clk); while ((read ? lite_rsp.r_valid : lite_rsp.b_valid) !== 1'b1);
+    data = lite_rsp.r.data;
+    resp = read ? lite_rsp.r.resp : lite_rsp.b_resp;
+    @(posedge clk);
+    #(DriveSkew);
+    if (read) lite_req_drive.r_ready = 1'b0;
+    else lite_req_drive.b_ready = 1'b0;
+    if (resp !== RespOkay)
+      fail($sformatf("%s of 0x%03h returned %b", read ? "read" : "write", addr, resp));
+  endtask
+
   task automatic lite_write(input logic [11:0] addr, input logic [31:0] data);
     bit aw_done;
     bit w_done;
     bit aw_fire;
     bit w_fire;
-    logic [1:0] resp;
+    logic [31:0] unused;
 
     @(posedge clk);
     #(DriveSkew);
@@ -222,20 +238,13 @@ module ppl_gls_tb;
         w_done = 1'b1;
       end
     end
-
-    do @(negedge clk); while (lite_rsp.b_valid !== 1'b1);
-    resp = lite_rsp.b_resp;
-    @(posedge clk);
-    #(DriveSkew);
-    lite_req_drive.b_ready = 1'b0;
-    if (resp !== RespOkay) fail($sformatf("write of 0x%03h returned %b", addr, resp));
+    lite_response(1'b0, addr, unused);
   endtask
 
   // The read is presented at once, which is the first cycle after reset when called then.
   task automatic lite_read(input logic [11:0] addr, output logic [31:0] data,
                            input bit first_cycle = 1'b0);
     bit ar_fire;
-    logic [1:0] resp;
 
     if (!first_cycle) begin
       @(posedge clk);
@@ -255,14 +264,7 @@ module ppl_gls_tb;
       #(DriveSkew);
     end
     lite_req_drive.ar_valid = 1'b0;
-
-    do @(negedge clk); while (lite_rsp.r_valid !== 1'b1);
-    data = lite_rsp.r.data;
-    resp = lite_rsp.r.resp;
-    @(posedge clk);
-    #(DriveSkew);
-    lite_req_drive.r_ready = 1'b0;
-    if (resp !== RespOkay) fail($sformatf("read of 0x%03h returned %b", addr, resp));
+    lite_response(1'b1, addr, data);
   endtask
 
   task automatic expect_register(input logic [11:0] addr, input logic [31:0] value,
@@ -353,9 +355,14 @@ module ppl_gls_tb;
         ax.lock !== 1'b0 || ax.cache !== CacheModifiable || ax.prot !== '0 || ax.qos !== '0)
       fail($sformatf("%s attributes %h", channel, ax));
     if (ax.addr[3:0] !== '0 || ax.addr[AddrWidth-1:8] !== last_byte[AddrWidth-1:8])
-      fail($sformatf("%s burst at %h of %0d beats is unaligned or crosses 256 bytes", channel,
-                     ax.addr, ax.len + 1));
-    if (beat_index(last_byte) < 0) fail($sformatf("%s burst at %h outside memory", channel, ax.addr));
+      fail($sformatf(
+           "%s burst at %h of %0d beats is unaligned or crosses 256 bytes",
+           channel,
+           ax.addr,
+           ax.len + 1
+           ));
+    if (beat_index(last_byte) < 0)
+      fail($sformatf("%s burst at %h outside memory", channel, ax.addr));
   endtask
 
   function automatic bit overlaps(input axi_ax_t ax, input logic [AddrWidth-1:0] low,
@@ -392,14 +399,18 @@ module ppl_gls_tb;
     if (job != NoJob) begin
       job_reads[job]++;
       if (!job_posted[job])
-        stray(job, 1'b0, $sformatf("AR at %h reads job %0d, which is not posted or was reset",
-                                   ar.addr, job));
+        stray(job, 1'b0, $sformatf(
+              "AR at %h reads job %0d, which is not posted or was reset", ar.addr, job));
       else if (job_rejected(job))
-        stray(job, 1'b0, $sformatf("AR at %h reads job %0d, which failed its descriptor check",
-                                   ar.addr, job));
+        stray(job, 1'b0, $sformatf(
+              "AR at %h reads job %0d, which failed its descriptor check", ar.addr, job));
       else if (job == inject_job && inject_done && when > inject_cycle + LoadErrorCutoff)
-        stray(job, 1'b0, $sformatf("AR at %h for job %0d presented %0d cycles after its R error",
-                                   ar.addr, job, when - inject_cycle));
+        stray(job, 1'b0, $sformatf(
+              "AR at %h for job %0d presented %0d cycles after its R error",
+              ar.addr,
+              job,
+              when - inject_cycle
+              ));
     end else if (!in_ring(ar, 1'b0)) begin
       fail($sformatf("AR at %h outside the live descriptor ring and every input", ar.addr));
     end
@@ -413,17 +424,21 @@ module ppl_gls_tb;
 
     if (job != NoJob) begin
       if (!job_posted[job])
-        stray(job, 1'b1, $sformatf("AW at %h writes job %0d, which is not posted or was reset",
-                                   aw.addr, job));
+        stray(job, 1'b1, $sformatf(
+              "AW at %h writes job %0d, which is not posted or was reset", aw.addr, job));
       else if (job_silent(job))
-        stray(job, 1'b1, $sformatf("AW at %h writes the output of job %0d, which must write none",
-                                   aw.addr, job));
+        stray(job, 1'b1, $sformatf(
+              "AW at %h writes the output of job %0d, which must write none", aw.addr, job));
     end else if (in_ring(aw, 1'b1)) begin
       job  = RecordJob;
       slot = int'((aw.addr - CringBase - RingSetSpacing * 40'(live_ring)) / 40'(RecordBytes));
       if (aw.len != 0 || slot != records_written % RingSlots)
-        fail($sformatf("record write of %0d beats to slot %0d, expected one beat to slot %0d",
-                       aw.len + 1, slot, records_written % RingSlots));
+        fail($sformatf(
+             "record write of %0d beats to slot %0d, expected one beat to slot %0d",
+             aw.len + 1,
+             slot,
+             records_written % RingSlots
+             ));
       records_written++;
     end else begin
       fail($sformatf("AW at %h outside the live completion ring and every output", aw.addr));
@@ -490,7 +505,7 @@ module ppl_gls_tb;
         response_count--;
       end
       if (w_fire) begin
-        index = beat_index(write_addr[write_head]) + write_beat;
+        index  = beat_index(write_addr[write_head]) + write_beat;
         strobe = w.strb;
         merged = memory[index];
         for (int lane = 0; lane < StrobeWidth; lane++) begin
@@ -499,8 +514,12 @@ module ppl_gls_tb;
         memory[index] = merged;
         if (write_job[write_head] < int'(NoJob)) job_beats[write_job[write_head]]++;
         if (w.last !== (write_beat == int'(write_len[write_head])))
-          fail($sformatf("WLAST %b on beat %0d of a %0d-beat burst", w.last, write_beat,
-                         write_len[write_head] + 1));
+          fail($sformatf(
+               "WLAST %b on beat %0d of a %0d-beat burst",
+               w.last,
+               write_beat,
+               write_len[write_head] + 1
+               ));
         if (write_beat == int'(write_len[write_head])) begin
           write_beat = 0;
           write_head = (write_head + 1) % QueueDepth;
@@ -529,7 +548,8 @@ module ppl_gls_tb;
         if (trace) $display("[%0d] AW %h len %0d", cycle, aw.addr, aw.len);
         check_burst("AW", aw);
         classify_write(aw, job);
-        if (write_count + response_count == MaxOutstanding) fail("more than eight writes outstanding");
+        if (write_count + response_count == MaxOutstanding)
+          fail("more than eight writes outstanding");
         slot = (write_head + write_count) % QueueDepth;
         write_addr[slot] = aw.addr;
         write_len[slot] = aw.len;
@@ -624,9 +644,18 @@ module ppl_gls_tb;
       $fatal(1, "gls: bad job count in %s", path);
     total = 0;
     for (int j = 0; j < num_jobs; j++) begin
-      scan_fields = $fscanf(scan_file, "%h %d %d %d %d %d %d %d", scan_desc, scan_size,
-                            scan_exponent, scan_peak, scan_sat, scan_error, scan_injection,
-                            scan_batch);
+      scan_fields = $fscanf(
+          scan_file,
+          "%h %d %d %d %d %d %d %d",
+          scan_desc,
+          scan_size,
+          scan_exponent,
+          scan_peak,
+          scan_sat,
+          scan_error,
+          scan_injection,
+          scan_batch
+      );
       if (scan_fields != 8 || scan_size < 1 || total + scan_size > MaxSamples ||
           scan_batch < 0 || scan_batch >= NumBatches || scan_injection >= scan_size)
         $fatal(1, "gls: bad job %0d in %s", j, path);
@@ -704,6 +733,7 @@ module ppl_gls_tb;
   task automatic place_jobs();
     int count[NumRingSets];
     int ring;
+    logic [39:0] desc_addr;
 
     for (int b = 0; b < MemoryBeats; b++) memory[b] = '0;
     for (int r = 0; r < NumRingSets; r++) count[r] = 0;
@@ -712,25 +742,27 @@ module ppl_gls_tb;
       job_ring[j] = ring;
       job_index[j] = count[ring];
       count[ring]++;
-      for (int beat = 0; beat < DescBytes / StrobeWidth; beat++)
-        memory[beat_index(DringBase + RingSetSpacing * 40'(ring) +
-                          40'(DescBytes * job_index[j] + StrobeWidth * beat))] =
-            job_desc[j][128*beat+:128];
+      desc_addr = DringBase + RingSetSpacing * 40'(ring) + 40'(DescBytes * job_index[j]);
+      for (int beat = 0; beat < DescBytes / StrobeWidth; beat++) begin
+        memory[beat_index(desc_addr+40'(StrobeWidth*beat))] = job_desc[j][128*beat+:128];
+      end
 
-      src_low[j] = src_of(j) & ~40'(StrobeWidth - 1);
+      src_low[j]  = src_of(j) & ~40'(StrobeWidth - 1);
       src_high[j] = last_word(src_of(j), job_size[j], src_stride_of(j)) | 40'(StrobeWidth - 1);
-      dst_low[j] = dst_of(j) & ~40'(StrobeWidth - 1);
+      dst_low[j]  = dst_of(j) & ~40'(StrobeWidth - 1);
       dst_high[j] = last_word(dst_of(j), job_size[j], dst_stride_of(j)) | 40'(StrobeWidth - 1);
-      for (int n = 0; n < job_size[j]; n++)
+      for (int n = 0; n < job_size[j]; n++) begin
         set_memory_word(src_of(j) + 40'(4 * n * src_stride_of(j)), job_in[job_first[j]+n]);
-      for (int w = 0; w <= (job_size[j] - 1) * dst_stride_of(j); w++)
+      end
+      for (int w = 0; w <= (job_size[j] - 1) * dst_stride_of(j); w++) begin
         set_memory_word(dst_of(j) + 40'(4 * w), OutputFill);
+      end
 
       if (job_injection[j] != NoInjection) begin
         if (inject_job != NoInjection)
           $fatal(1, "gls: R errors in jobs %0d and %0d", inject_job, j);
-        inject_job = j;
-        inject_beat = beat_index(src_of(j) + 40'(4 * job_injection[j] * src_stride_of(j)));
+        inject_job   = j;
+        inject_beat  = beat_index(src_of(j) + 40'(4 * job_injection[j] * src_stride_of(j)));
         inject_armed = 1'b1;
       end
     end
@@ -755,7 +787,7 @@ module ppl_gls_tb;
   // the producer index counts on from the earlier batches on the same ring
   task automatic post_batch(input int batch, output int posted);
     int ring;
-    ring = ring_of(batch);
+    ring   = ring_of(batch);
     posted = 0;
     for (int j = 0; j < num_jobs; j++) begin
       if (job_batch[j] == batch) job_posted[j] = 1'b1;
@@ -781,85 +813,55 @@ module ppl_gls_tb;
       produced = word;
     end
     done = produced == expected;
-    if (!done) fail($sformatf("%0d of %0d records after %0d cycles", produced, expected, JobCycles));
+    if (!done)
+      fail($sformatf("%0d of %0d records after %0d cycles", produced, expected, JobCycles));
     else $display("gls: %0d records in %0d cycles", expected, cycle - start);
   endtask
 
-  // record, output samples and the words between them of a job that completed
-  task automatic check_job(input int job, inout int checked);
-    logic [127:0] record;
-    logic [31:0] word;
-    logic [39:0] dst;
-    int dst_stride;
-    int wrong;
-
-    record = memory[beat_index(record_addr(job))];
-    if (record !== expected_record(job))
-      fail($sformatf("record of job %0d is %h, expected %h", job, record, expected_record(job)));
-
-    dst = dst_of(job);
-    dst_stride = dst_stride_of(job);
-    for (int w = 0; w <= (job_size[job] - 1) * dst_stride; w++) begin
-      word = memory_word(dst + 40'(4 * w));
-      if (job_silent(job) && word !== OutputFill) begin
-        fail($sformatf("job %0d with code %0d changed word %0d of its output to %h", job,
-                       job_error[job], w, word));
-        break;
-      end
-      if (w % dst_stride != 0 && word !== OutputFill) begin
-        fail($sformatf("job %0d wrote word %0d between its samples", job, w));
-        break;
-      end
-    end
-    if (job_silent(job)) return;
-
-    wrong = 0;
-    for (int k = 0; k < job_size[job]; k++) begin
-      word = memory_word(dst + 40'(4 * k * dst_stride));
-      if (word !== job_out[job_first[job]+k]) begin
-        if (wrong < 4)
-          fail($sformatf("job %0d sample %0d is %h, expected %h", job, k, word,
-                         job_out[job_first[job]+k]));
-        wrong++;
-      end
-      checked++;
-    end
-    if (wrong != 0) fail($sformatf("job %0d: %0d of %0d samples wrong", job, wrong, job_size[job]));
-  endtask
-
   // A job cut by reset leaves each sample old or final, and its record slot old or whole.
-  task automatic check_cut_job(input int job);
+  task automatic check_output(input int job, input bit cut, inout int checked);
     logic [127:0] record;
+    logic [127:0] expected;
     logic [31:0] word;
-    logic [39:0] dst;
-    int dst_stride;
+    logic [31:0] sample;
+    string name;
+    int stride;
     int written;
     int wrong;
+    bit on_sample;
 
-    record = memory[beat_index(record_addr(job))];
-    if (record !== '0 && record !== expected_record(job))
-      fail($sformatf("record slot of reset job %0d holds %h, neither zero nor %h", job, record,
-                     expected_record(job)));
+    name = $sformatf("job %0d", job);
+    if (cut) name = {"reset ", name};
+    record   = memory[beat_index(record_addr(job))];
+    expected = expected_record(job);
+    if (record !== expected && !(cut && record === '0))
+      fail($sformatf("record slot of %s holds %h, expected %h", name, record, expected));
 
-    dst = dst_of(job);
-    dst_stride = dst_stride_of(job);
+    stride  = dst_stride_of(job);
     written = 0;
-    wrong = 0;
-    for (int w = 0; w <= (job_size[job] - 1) * dst_stride; w++) begin
-      word = memory_word(dst + 40'(4 * w));
-      if (w % dst_stride == 0 && word === job_out[job_first[job]+w/dst_stride]) begin
-        written++;
-      end else if (word !== OutputFill) begin
+    wrong   = 0;
+    for (int w = 0; w <= (job_size[job] - 1) * stride; w++) begin
+      word = memory_word(dst_of(job) + 40'(4 * w));
+      on_sample = w % stride == 0 && !job_silent(job);
+      sample = on_sample ? job_out[job_first[job]+w/stride] : OutputFill;
+      if (on_sample && word === sample) written++;
+      else if (word !== OutputFill || (on_sample && !cut)) begin
         if (wrong < 4)
-          fail($sformatf("reset job %0d word %0d of its output is %h, neither old nor final",
-                         job, w, word));
+          fail($sformatf("%s word %0d of its output is %h, expected %h", name, w, word, sample));
         wrong++;
       end
     end
-    if (wrong != 0) fail($sformatf("reset job %0d: %0d words of its output changed wrongly", job,
-                                   wrong));
-    $display("gls: reset job %0d left %0d of %0d samples written, record slot %s", job, written,
-             job_size[job], record === '0 ? "empty" : "whole");
+    if (wrong != 0) fail($sformatf("%s: %0d words of its output wrong", name, wrong));
+
+    if (cut)
+      $display(
+          "gls: %s left %0d of %0d samples written, record slot %s",
+          name,
+          written,
+          job_size[job],
+          record === '0 ? "empty" : "whole"
+      );
+    else if (!job_silent(job)) checked += job_size[job];
   endtask
 
   // a batch on its rings, the first one with the load error and the rejected descriptor
@@ -882,10 +884,23 @@ module ppl_gls_tb;
 
     for (int j = 0; j < num_jobs; j++) begin
       if (job_batch[j] != batch) continue;
-      check_job(j, checked);
+      check_output(j, 1'b0, checked);
+      if (job_desc[j][14:13] != 2'd0)
+        $display(
+            "gls: job %0d in mode %0d has exponent %0d, peak %0d and %0d saturation events",
+            j,
+            job_desc[j][14:13],
+            job_exponent[j],
+            job_peak[j],
+            job_sat[j]
+        );
       if (job_error[j] != ErrorNone)
-        $display("gls: job %0d, expected to end with code %0d, made %0d read bursts", j,
-                 job_error[j], job_reads[j]);
+        $display(
+            "gls: job %0d, expected to end with code %0d, made %0d read bursts",
+            j,
+            job_error[j],
+            job_reads[j]
+        );
     end
   endtask
 
@@ -908,8 +923,8 @@ module ppl_gls_tb;
     start = cycle;
     while (job_beats[first] < ResetOutputBeats && cycle - start < JobCycles) @(posedge clk);
     if (job_beats[first] < ResetOutputBeats) begin
-      fail($sformatf("job %0d wrote %0d output beats in %0d cycles", first, job_beats[first],
-                     JobCycles));
+      fail($sformatf(
+           "job %0d wrote %0d output beats in %0d cycles", first, job_beats[first], JobCycles));
       return;
     end
 
@@ -917,13 +932,16 @@ module ppl_gls_tb;
     queued = 0;
     for (int j = first + 1; j < num_jobs; j++) begin
       if (job_batch[j] != ResetBatch) continue;
-      $display("gls: at reset job %0d has %0d read bursts and %0d output beats", j,
-               job_reads[j], job_beats[j]);
+      $display("gls: at reset job %0d has %0d read bursts and %0d output beats", j, job_reads[j],
+               job_beats[j]);
       if (job_beats[j] == 0) queued++;
     end
     if (records_written > job_index[first])
-      fail($sformatf("%0d records written before the reset, so job %0d is not in flight",
-                     records_written, first));
+      fail($sformatf(
+           "%0d records written before the reset, so job %0d is not in flight",
+           records_written,
+           first
+           ));
     if (queued == 0) fail($sformatf("no job queued behind job %0d at the reset", first));
     $display("gls: reset at cycle %0d, job %0d in its output with %0d beats, %0d jobs queued",
              cycle, first, job_beats[first], queued);
@@ -955,11 +973,16 @@ module ppl_gls_tb;
     run_batch(FirstBatch, checked);
     run_reset_batch();
     run_batch(LastBatch, checked);
-    for (int j = 0; j < num_jobs; j++) if (job_batch[j] == ResetBatch) check_cut_job(j);
+    for (int j = 0; j < num_jobs; j++)
+      if (job_batch[j] == ResetBatch) check_output(j, 1'b1, checked);
     for (int j = 0; j < num_jobs; j++)
       if (stray_reads[j] + stray_writes[j] != 0)
-        $display("gls: job %0d made %0d stray read and %0d stray write bursts", j, stray_reads[j],
-                 stray_writes[j]);
+        $display(
+            "gls: job %0d made %0d stray read and %0d stray write bursts",
+            j,
+            stray_reads[j],
+            stray_writes[j]
+        );
     $display("gls: %0d jobs, %0d output samples compared", num_jobs, checked);
   endtask
 
