@@ -13,7 +13,7 @@ ADDR_SOURCES := \
 .PHONY: test-addr
 test-addr:
 	mkdir -p $(ADDR_BUILD)
-	verilator --binary --timing --assert -Wno-WIDTH -j 4 $(COV_VFLAGS) -Mdir $(ADDR_BUILD)/obj \
+	verilator --binary --timing --assert -Wno-WIDTH -j $(JOBS) $(COV_VFLAGS) -Mdir $(ADDR_BUILD)/obj \
 	  --top-module tb_addr -o tb_addr $(ADDR_SOURCES) > $(ADDR_BUILD)/build.log
 	for seed in $(ADDR_SEEDS); do \
 	  log=$(ADDR_BUILD)/tb_addr_$$seed.log; \
@@ -22,7 +22,7 @@ test-addr:
 	  status=$$?; \
 	  cat $$log; \
 	  test $$status -eq 0 || exit 1; \
-	  tail -n 1 $$log | grep -Eq '^[0-9]+ passed, 0 failed$$' || exit 1; \
+	  tail -n 1 $$log | grep -Eq '^[1-9][0-9]* passed, 0 failed$$' || exit 1; \
 	done
 
 UNIT_TESTS += test-addr

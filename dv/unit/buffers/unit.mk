@@ -9,7 +9,7 @@ BUFFERS_BUILD := $(or $(BUILD),build)/buffers
 BUFFERS_SEED ?= 7
 
 # the generated C++ is compiled without optimisation, which halves the build and costs little run time
-BUFFERS_VERILATOR := verilator --binary --timing --assert -Wno-fatal -j 4 $(COV_VFLAGS) --x-assign unique \
+BUFFERS_VERILATOR := verilator --binary --timing --assert -Wno-fatal -j $(JOBS) $(COV_VFLAGS) --x-assign unique \
 	--x-initial unique -Irtl -I$(BUFFERS_DIR) -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
 	-MAKEFLAGS OPT_GLOBAL=-O0
 BUFFERS_RUN_FLAGS := +verilator+seed+$(BUFFERS_SEED) +verilator+rand+reset+2
@@ -33,15 +33,16 @@ define buffers_test
 		$(if $(COV_DATA),+verilator+coverage+file+$(COV_DATA)/buffers_$(1).dat) > $(BUFFERS_BUILD)/$(1)/run.log 2>&1; \
 		status=$$?; cat $(BUFFERS_BUILD)/$(1)/run.log; test $$status -eq 0 && \
 		grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUFFERS_BUILD)/$(1)/run.log | tail -n 1 | \
-		grep -Eq '^[0-9]+ passed, 0 failed$$'
+		grep -Eq '^[1-9][0-9]* passed, 0 failed$$'
 endef
 
 .PHONY: test-buffers test-buffers-sram test-buffers-sram-macros test-buffers-pool \
 	test-buffers-load test-buffers-drain test-buffers-sram-macros-reduced test-buffers-pool-reduced
 
-# the builds are independent, so they run side by side
+# The builds are independent, so they run side by side in the job slots of the calling make.
+# JOBS is passed on because this make reads no other file.
 test-buffers:
-	$(MAKE) -f $(BUFFERS_MK) -j5 --no-print-directory BUILD=$(BUILD) test-buffers-sram test-buffers-sram-macros \
+	$(MAKE) -f $(BUFFERS_MK) --no-print-directory BUILD=$(BUILD) JOBS=$(JOBS) test-buffers-sram test-buffers-sram-macros \
 		test-buffers-pool test-buffers-load test-buffers-drain test-buffers-sram-macros-reduced \
 		test-buffers-pool-reduced
 

@@ -4,7 +4,7 @@ UNIT_TESTS += test-compute
 
 COMPUTE_BUILD := $(BUILD)/compute
 COMPUTE_SEED ?= 11
-COMPUTE_JOBS ?= 4
+COMPUTE_JOBS ?= $(JOBS)
 
 # Submodules are found by name in rtl/, so only the packages are listed. The C++ is built
 # without optimisation because compiling it takes far longer than the run. The line that
@@ -23,4 +23,4 @@ test-compute:
 	$(COMPUTE_BUILD)/tb_compute +verilator+seed+$(COMPUTE_SEED) +verilator+rand+reset+2 +verilator+quiet \
 		$(call cov_file,compute) > $(COMPUTE_BUILD)/run.log 2>&1; status=$$?; grep -v '^- ' $(COMPUTE_BUILD)/run.log; \
 		test $$status -eq 0 && grep -v '^- ' $(COMPUTE_BUILD)/run.log | tail -n 1 | \
-		grep -Eq '^[0-9]+ passed, 0 failed$$'
+		grep -Eq '^[1-9][0-9]* passed, 0 failed$$'

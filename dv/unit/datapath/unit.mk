@@ -16,4 +16,4 @@ build-datapath: $(DATAPATH_BIN)
 
 test-datapath: build-datapath
 	set -o pipefail; $(DATAPATH_BIN) +verilator+quiet $(call cov_file,datapath) | tee $(DATAPATH_BUILD)/test.log
-	@tail -n 1 $(DATAPATH_BUILD)/test.log | grep -Eq '^[0-9]+ passed, 0 failed$$'
+	@tail -n 1 $(DATAPATH_BUILD)/test.log | grep -Eq '^[1-9][0-9]* passed, 0 failed$$'

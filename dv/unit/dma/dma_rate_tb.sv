@@ -33,6 +33,12 @@ module dma_rate_tb;
   bit done_seen;
   bit busy_writing;
 
+  // runs and compares for the count line
+  int unsigned runs_measured = 0;
+  int unsigned gaps_compared = 0;
+  int unsigned beats_counted = 0;
+  int unsigned completions_seen = 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       r_due.delete();
@@ -164,6 +170,8 @@ module dma_rate_tb;
         w_last_cycles.size(),
         Samples
         ));
+    beats_counted += delivered + written;
+    if (done_seen) completions_seen++;
     if (ar_cycles.size() != Samples || w_last_cycles.size() != Samples) return;
 
     worst_read  = 0;
@@ -181,6 +189,7 @@ module dma_rate_tb;
             read_gap,
             k
             ));
+      gaps_compared++;
       check(write_gap <= write_bound, $sformatf(
             "stride %0d, L %0d: W of burst %0d came %0d cycles after burst %0d",
             stride,
@@ -189,7 +198,9 @@ module dma_rate_tb;
             write_gap,
             k
             ));
+      gaps_compared++;
     end
+    runs_measured++;
     $display(
         "stride %5d, L %3d: load 8 samples per %0d cycles (%.4f a cycle), output 8 per %0d (%.4f)",
         stride, response, worst_read,
@@ -199,8 +210,9 @@ module dma_rate_tb;
   endtask
 
   initial begin
-    automatic int unsigned strides  [3] = '{5, 64, 65535};
+    automatic int unsigned strides[3] = '{5, 64, 65535};
     automatic int unsigned responses[3] = '{3, 20, 100};
+    automatic int unsigned planned_runs = $size(strides) * $size(responses);
     rd_req_valid = '0;
     rd_req = '0;
     rd_data_ready = '1;
@@ -211,6 +223,11 @@ module dma_rate_tb;
     foreach (responses[m]) begin
       foreach (strides[k]) measure(strides[k], responses[m]);
     end
+
+    $display(
+        "dma rate: %0d runs measured (%0d planned), %0d gaps compared (%0d planned), %0d beats counted (%0d planned), %0d completions seen (%0d planned)",
+        runs_measured, planned_runs, gaps_compared, planned_runs * 2 * (Samples - Outstanding),
+        beats_counted, planned_runs * 2 * Beats, completions_seen, planned_runs);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1);
     $finish;

@@ -8,11 +8,14 @@ module dma_tb;
   localparam int unsigned ResetCycles = 3;
   localparam real TargetBeatsPerCycle = 0.99;
 
+  // every make() of the sequence below, which the make rule holds the run to
+  localparam int unsigned PlannedTransfers = 3195;
+
   logic rst_n = 1'b1;
 
   `include "dma_tb_dut.svh"
 
-  dma_axi_mem u_mem (
+dma_axi_mem u_mem (
       .clk_i (clk),
       .rst_ni(rst_n),
       .req_i (axi_req),
@@ -21,6 +24,7 @@ module dma_tb;
 
   // client traffic
   dma_transfer owner[int];
+  dma_transfer made[$];
   dma_transfer rd_pending[NumReaders][$];
   dma_transfer rd_presented[NumReaders];
   dma_transfer rd_inflight[NumReaders][$];
@@ -70,6 +74,11 @@ module dma_tb;
   int unsigned cover_partial_last = 0;
   int unsigned resets = 0;
 
+  // compares made by the monitors
+  int unsigned bursts_compared = 0;
+  int unsigned beats_compared = 0;
+  int unsigned responses_compared = 0;
+
   function automatic bit chance(int unsigned pct);
     return $urandom_range(99) < pct;
   endfunction
@@ -91,6 +100,7 @@ module dma_tb;
     for (int w = 0; w < windows; w++) owner[next_window+w] = transfer;
     next_window += windows + 1;
     next_id++;
+    made.push_back(transfer);
     if (transfer.burst_addr.size() > 1) cover_page_cross++;
     if (stride_class(stride) >= 0) cover_strides[stride_class(stride)]++;
     return transfer;
@@ -196,6 +206,7 @@ module dma_tb;
           transfer.burst_addr[k],
           transfer.burst_beats[k] - 1
           ));
+    bursts_compared++;
     transfer.bursts_issued++;
     transfer.beats_issued += int'(axi_req.ar.len) + 1;
     transfer.advance_covered();
@@ -244,6 +255,7 @@ module dma_tb;
           transfer.burst_addr[k],
           transfer.burst_beats[k] - 1
           ));
+    bursts_compared++;
     transfer.bursts_issued++;
   endfunction
 
@@ -333,6 +345,7 @@ module dma_tb;
     end
 
     transfer.delivered++;
+    beats_compared++;
     if (rd_data.last) begin
       check(transfer.covered == transfer.samples || transfer.error_seen, $sformatf(
             "transfer %0d ended after %0d of %0d beats without error",
@@ -398,6 +411,7 @@ module dma_tb;
           ));
     check(axi_req.w.strb != '0, $sformatf(
           "transfer %0d W beat %0d has no strobe set", transfer.id, k));
+    beats_compared++;
   endfunction
 
   function automatic void see_done(int c);
@@ -453,6 +467,7 @@ module dma_tb;
     end
     check(mismatches == 0, $sformatf(
           "transfer %0d has %0d wrong words in memory", transfer.id, mismatches));
+    responses_compared++;
     transfer.finished = 1;
   endfunction
 
@@ -1012,7 +1027,42 @@ module dma_tb;
         "descriptor fetch or record not a single burst");
   endtask
 
+  // Each transfer checked to its end plans its whole shape. A read cut short by an error plans
+  // the bursts up to its error beat and the client beats that carry their samples.
+  function automatic void report_counts();
+    int unsigned closed = 0;
+    int unsigned bursts = 0;
+    int unsigned beats = 0;
+    int unsigned responses = 0;
+    foreach (made[t]) begin
+      dma_transfer transfer = made[t];
+      if (transfer.finished || transfer.abandoned) closed++;
+      if (!transfer.finished || transfer.abandoned) continue;
+      if (transfer.write) begin
+        bursts += transfer.burst_addr.size();
+        beats += transfer.bus_addr.size();
+        responses++;
+      end else if (transfer.r_error_seen) begin
+        int samples = 0;
+        while (samples < transfer.samples &&
+               transfer.sample_beat[samples] <= transfer.r_error_beat) begin
+          samples++;
+        end
+        bursts += transfer.burst_of(transfer.r_error_beat) + 1;
+        beats += (samples + 3) / 4;
+      end else begin
+        bursts += transfer.burst_addr.size();
+        beats += transfer.beats;
+      end
+    end
+    $display(
+        "dma: %0d transfers closed (%0d planned), %0d bursts compared (%0d planned), %0d beats compared (%0d planned), %0d responses compared (%0d planned)",
+        closed, PlannedTransfers, bursts_compared, bursts, beats_compared, beats,
+        responses_compared, responses);
+  endfunction
+
   function automatic void report();
+    report_counts();
     $display("covers: page crossings %0d, early write data %0d, B errors %0d, resets %0d",
              cover_page_cross, cover_early_data, cover_b_error, resets);
     $display("read errors: all issued %0d, later burst %0d, same burst %0d, on final beat %0d",
@@ -1112,6 +1162,8 @@ module dma_tb;
     foreach (cover_strides[k]) begin
       check(cover_strides[k] > 0, $sformatf("stride class %0d not covered", k));
     end
+    check(made.size() == PlannedTransfers, $sformatf(
+          "the sequence made %0d transfers, planned %0d", made.size(), PlannedTransfers));
     report();
   end
 

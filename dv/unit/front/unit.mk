@@ -1,7 +1,7 @@
 FRONT_BUILD := $(BUILD)/front
 FRONT_SEEDS := 1 2
 FRONT_TESTS := fifo regs job_queue completion
-FRONT_JOBS ?= 4
+FRONT_JOBS ?= $(JOBS)
 FRONT_RTL := \
   rtl/ppl_pkg.sv \
   rtl/ppl_fifo.sv \
@@ -27,6 +27,7 @@ test-front: $(foreach test,$(FRONT_TESTS),$(FRONT_BUILD)/$(test)/sim)
 	      +verilator+quiet $(call cov_file,front_$${test}_$${seed}) > $$log 2>&1 || status=1; \
 	    line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -n 1); \
 	    if [ -z "$$line" ]; then status=1; line="0 passed, 1 failed"; tail -n 5 $$log; fi; \
+	    test "$${line%% passed*}" -gt 0 || status=1; \
 	    grep '^FAIL' $$log | head -n 10; \
 	    echo "front $$test seed $$seed: $$line"; \
 	    passed=$$((passed + $${line%% passed*})); \

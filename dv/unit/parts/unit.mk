@@ -20,7 +20,7 @@ test-parts:
 	  status=$$?; \
 	  grep -v '^- ' $$log; \
 	  test $$status -eq 0 || exit 1; \
-	  grep -v '^- ' $$log | tail -n 1 | grep -Eq '^[0-9]+ passed, 0 failed$$' || exit 1; \
+	  grep -v '^- ' $$log | tail -n 1 | grep -Eq '^[1-9][0-9]* passed, 0 failed$$' || exit 1; \
 	done
 
 UNIT_TESTS += test-parts
