@@ -59,6 +59,8 @@ TOP_CASES := \
 	reset:211 \
 	reset:311 \
 	in_place:141 \
+	status_race:161 \
+	ring_indices:162 \
 	regs:112 \
 	perf:113 \
 	file:114

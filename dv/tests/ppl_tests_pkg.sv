@@ -27,6 +27,8 @@ package ppl_tests_pkg;
   `include "ppl_test_ring_resize.svh"
   `include "ppl_test_sat_count.svh"
   `include "ppl_test_stride_rate.svh"
+  `include "ppl_test_status_race.svh"
+  `include "ppl_test_ring_indices.svh"
 
   function automatic ppl_tb_test create(string name, ppl_tb_env env);
     ppl_test_fft_sizes fft_sizes;
@@ -54,6 +56,8 @@ package ppl_tests_pkg;
     ppl_test_sat_count sat_count;
     ppl_test_stride_rate stride_rate;
     ppl_test_in_place in_place;
+    ppl_test_status_race status_race;
+    ppl_test_ring_indices ring_indices;
     case (name)
       "fft_sizes": begin
         fft_sizes = new(env);
@@ -154,6 +158,14 @@ package ppl_tests_pkg;
       "in_place": begin
         in_place = new(env);
         return in_place;
+      end
+      "status_race": begin
+        status_race = new(env);
+        return status_race;
+      end
+      "ring_indices": begin
+        ring_indices = new(env);
+        return ring_indices;
       end
       default: return null;
     endcase

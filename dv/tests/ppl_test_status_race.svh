@@ -1,0 +1,315 @@
+class ppl_test_status_race extends ppl_tb_test;
+  // record responses come late enough to aim a register write at them
+  localparam int unsigned ResponseDelay = 24;
+  localparam int MaxOffset = 3;
+
+  // irq_o edges by falling-edge cycle
+  longint unsigned rises[$];
+  longint unsigned falls[$];
+
+  // irq_o latencies
+  longint unsigned set_latency;
+  longint unsigned clear_latency;
+
+  int unsigned failures;
+  int unsigned met[2];
+  int unsigned kept;
+  int unsigned cleared;
+
+  function new(ppl_tb_env env);
+    super.new("status_race", env);
+  endfunction
+
+  task watch_irq();
+    bit level = 0;
+    forever begin
+      @(negedge env.vif.clk);
+      if ((env.vif.irq === 1'b1) != level) begin
+        level = !level;
+        if (level) rises.push_back(env.vif.cycle);
+        else falls.push_back(env.vif.cycle);
+      end
+    end
+  endtask
+
+  function longint unsigned edge_after(longint unsigned edges[$], longint unsigned from);
+    foreach (edges[k]) if (edges[k] >= from) return edges[k];
+    return 0;
+  endfunction
+
+  function ppl_tb_job next_job();
+    if (env.rng.chance(50)) return env.gen.rejected("mode");
+    return env.gen.legal_size(ppl_tb_sizes::make(2, 1), env.rng.chance(50));
+  endfunction
+
+  // failing record write
+  function void fail_record(ppl_tb_job job);
+    ppl_tb_fault fault = env.fault_on(null);
+    int unsigned slot = job.number % (1 << env.sw.cring_log2);
+    if (!fault.randomize() with {
+          target == FaultRecord;
+          unit == slot;
+        })
+      ppl_tb_log::error("randomize() found no record fault");
+    env.mem.add_fault(fault);
+    failures++;
+  endfunction
+
+  // record B cycle
+  task record_due(ppl_tb_job job, output longint unsigned due);
+    longint unsigned slot = env.sw.slot_addr(16'(job.number));
+    due = 0;
+    for (int unsigned polls = 0; polls < 100000; polls++) begin
+      @(negedge env.vif.clk);
+      foreach (env.mem.responses[k]) begin
+        if (env.mem.responses[k].addr == slot) begin
+          due = env.mem.responses[k].due;
+          return;
+        end
+      end
+    end
+    ppl_tb_log::error($sformatf("%s: record never written", job.describe()));
+  endtask
+
+  // write posted at a falling edge
+  task post_at(longint unsigned cycle, logic [LiteAddrWidth-1:0] addr, logic [31:0] data,
+               output ppl_tb_lite_txn txn);
+    txn = new();
+    txn.write = 1;
+    txn.addr = addr;
+    txn.data = data;
+    txn.eager = 1;
+    @(negedge env.vif.clk);
+    if (cycle > env.vif.cycle + 1000) begin
+      ppl_tb_log::error($sformatf("write aimed at cycle %0d from cycle %0d", cycle, env.vif.cycle));
+      cycle = env.vif.cycle;
+    end
+    if (env.vif.cycle > cycle)
+      ppl_tb_log::error($sformatf(
+                        "write aimed at cycle %0d posted in cycle %0d", cycle, env.vif.cycle));
+    while (env.vif.cycle < cycle) @(negedge env.vif.clk);
+    env.lite.post(txn);
+  endtask
+
+  task finish_write(ppl_tb_lite_txn txn, ppl_tb_job job);
+    for (int unsigned polls = 0; polls < 10000 && !(txn.done && job.record_acked); polls++)
+      env.cycles(1);
+    fail_if(!txn.done || !job.record_acked, $sformatf(
+            "%s: write of 0x%03h or the record response never finished", job.describe(), txn.addr));
+    fail_if(txn.resp != RespOkay, $sformatf("write of 0x%03h returned %0d", txn.addr, txn.resp));
+    env.cycles(8);
+  endtask
+
+  task collect();
+    int unsigned handled;
+    for (int unsigned polls = 0; env.sw.pending() != 0 && polls < 2000; polls++) begin
+      env.sw.producer_pass(handled);
+      if (handled == 0) env.cycles(8);
+    end
+    fail_if(env.sw.pending() != 0, "records missing after their responses");
+    if (env.sw.consumed != env.sw.cons_written) env.sw.free_records();
+  endtask
+
+  task quiet_irq();
+    env.lite.write_ok(RegIrqStatus, 3);
+    env.cycles(4);
+    fail_if(env.vif.irq !== 1'b0, "irq_o high after IRQ_STATUS was cleared");
+  endtask
+
+  // latency calibration
+  task calibrate();
+    longint unsigned sets  [$];
+    longint unsigned clears[$];
+    env.sw.enable(1, 0);
+    for (int unsigned k = 0; k < 4; k++) begin
+      ppl_tb_job jobs[$];
+      ppl_tb_lite_txn txn;
+      longint unsigned start;
+      longint unsigned rise;
+      longint unsigned fall;
+      quiet_irq();
+      start = env.vif.cycle;
+      jobs.push_back(next_job());
+      env.sw.run_jobs(jobs);
+      for (int unsigned polls = 0; polls < 10000 && !jobs[0].record_acked; polls++) env.cycles(1);
+      env.cycles(8);
+      rise = edge_after(rises, start);
+      fail_if(rise == 0 || rise < jobs[0].record_b_cycle, $sformatf(
+              "irq_o rose in cycle %0d, record response in cycle %0d", rise, jobs[0].record_b_cycle
+              ));
+      sets.push_back(rise - jobs[0].record_b_cycle);
+      post_at(env.vif.cycle + 1, RegIrqStatus, 1, txn);
+      start = env.vif.cycle;
+      while (!txn.done) env.cycles(1);
+      env.cycles(8);
+      fall = edge_after(falls, start);
+      fail_if(fall == 0, "irq_o stayed high after CPL was cleared");
+      clears.push_back(fall - start);
+    end
+    set_latency   = sets[0];
+    clear_latency = clears[0];
+    foreach (sets[k]) begin
+      fail_if(sets[k] != set_latency || clears[k] != clear_latency, $sformatf(
+              "irq_o latencies vary: %0d and %0d cycles after a record response, %0d and %0d after a write",
+              set_latency,
+              sets[k],
+              clear_latency,
+              clears[k]
+              ));
+    end
+    $display("status_race: irq_o rises %0d cycles after a record response, falls %0d after a write",
+             set_latency, clear_latency);
+  endtask
+
+  // A W1C write of CPL or ERR aimed at the cycle the job's record sets it. The set must
+  // survive a clear in the same or an earlier cycle, so irq_o rises for every record.
+  task irq_trial(bit error, int offset);
+    ppl_tb_job job = next_job();
+    ppl_tb_lite_txn txn;
+    longint unsigned start;
+    longint unsigned due;
+    longint unsigned clear_cycle;
+    longint unsigned set_cycle;
+    longint unsigned fall;
+    logic [31:0] status;
+    bit expected;
+    string field = error ? "ERR" : "CPL";
+
+    quiet_irq();
+    start = env.vif.cycle;
+    env.sw.post(job);
+    if (error) fail_record(job);
+    env.sw.kick();
+    record_due(job, due);
+    if (due == 0) return;
+    clear_cycle = due + set_latency + longint'(offset);
+    post_at(clear_cycle - clear_latency, RegIrqStatus, error ? 2 : 1, txn);
+    finish_write(txn, job);
+
+    set_cycle = edge_after(rises, start);
+    if (set_cycle == 0) begin
+      ppl_tb_log::error($sformatf(
+                        "%s: IRQ_STATUS.%s lost, record response in cycle %0d, clear in cycle %0d",
+                        job.describe(),
+                        field,
+                        job.record_b_cycle,
+                        clear_cycle
+                        ));
+    end else begin
+      expected = clear_cycle <= set_cycle;
+      if (clear_cycle == set_cycle) met[error]++;
+      if (!expected) begin
+        fall = edge_after(falls, set_cycle);
+        fail_if(fall == 0, $sformatf(
+                "IRQ_STATUS.%s never cleared, the clear was due in cycle %0d", field, clear_cycle));
+        fail_if(
+            fall != 0 && fall != clear_cycle, $sformatf(
+            "IRQ_STATUS.%s clear took effect in cycle %0d, expected %0d", field, fall, clear_cycle
+            ));
+      end
+      fail_if((env.vif.irq === 1'b1) != expected, $sformatf(
+              "%s: irq_o is %b with IRQ_STATUS.%s set in cycle %0d and cleared in cycle %0d",
+              job.describe(),
+              env.vif.irq,
+              field,
+              set_cycle,
+              clear_cycle
+              ));
+      env.sw.read_reg(RegIrqStatus, status);
+      fail_if(status != (error ? {30'b0, expected, 1'b1} : {31'b0, expected}), $sformatf(
+              "%s: IRQ_STATUS 0x%0h after a set in cycle %0d and a clear of %s in cycle %0d",
+              job.describe(),
+              status,
+              set_cycle,
+              field,
+              clear_cycle
+              ));
+    end
+    collect();
+  endtask
+
+  // unraced record failure
+  task arm(ref bit [15:0] first_index);
+    ppl_tb_job job = next_job();
+    env.sw.post(job);
+    fail_record(job);
+    env.sw.kick();
+    collect();
+    first_index = 16'(job.number);
+    env.sw.expect_reg(RegErrStatus, {first_index, 16'h0001});
+    env.sw.expect_reg(RegErrCount, failures);
+    quiet_irq();
+  endtask
+
+  // A clear of CPL_WRITE_ERR near a new failure leaves the bit set with the new index, or
+  // clear with the index that was latched before, whichever cycle the two meet in.
+  task err_status_trial(int offset, ref bit [15:0] first_index);
+    ppl_tb_job job = next_job();
+    ppl_tb_lite_txn txn;
+    longint unsigned due;
+    logic [31:0] value;
+    logic [31:0] set_value;
+    logic [31:0] clear_value;
+
+    env.sw.post(job);
+    fail_record(job);
+    env.sw.kick();
+    record_due(job, due);
+    if (due == 0) return;
+    post_at(due + set_latency + longint'(offset) - clear_latency, RegErrStatus, 1, txn);
+    finish_write(txn, job);
+    collect();
+
+    set_value   = {16'(job.number), 16'h0001};
+    clear_value = {first_index, 16'h0000};
+    env.sw.read_reg(RegErrStatus, value);
+    if (value == set_value) begin
+      kept++;
+      first_index = 16'(job.number);
+    end else if (value == clear_value) begin
+      cleared++;
+    end else begin
+      ppl_tb_log::error($sformatf(
+                        "%s: ERR_STATUS 0x%08h after a clear met its failed record, expected 0x%08h or 0x%08h",
+                        job.describe(),
+                        value,
+                        set_value,
+                        clear_value
+                        ));
+    end
+    env.sw.expect_reg(RegErrCount, failures);
+    quiet_irq();
+    if (value != set_value) arm(first_index);
+  endtask
+
+  task body();
+    bit [15:0] first_index;
+    env.setup_rings(3, 3);
+    env.mem.b_delay_min = ResponseDelay;
+    env.mem.b_delay_max = ResponseDelay;
+    fork
+      watch_irq();
+    join_none
+    calibrate();
+
+    env.sw.enable(1, 0);
+    for (int round = 0; round < 2; round++)
+      for (int offset = -MaxOffset; offset <= MaxOffset; offset++) irq_trial(0, offset);
+    env.sw.enable(0, 1);
+    for (int round = 0; round < 2; round++)
+      for (int offset = -MaxOffset; offset <= MaxOffset; offset++) irq_trial(1, offset);
+
+    env.lite.write_ok(RegErrStatus, 1);
+    arm(first_index);
+    for (int round = 0; round < 2; round++)
+      for (int offset = -MaxOffset; offset <= MaxOffset; offset++)
+        err_status_trial(offset, first_index);
+
+    $display(
+        "status_race: clears met the set in the same cycle %0d times for CPL and %0d for ERR, CPL_WRITE_ERR kept %0d times and cleared %0d",
+        met[0], met[1], kept, cleared);
+    fail_if(met[0] == 0 || met[1] == 0, "no clear of IRQ_STATUS met its set in the same cycle");
+    fail_if(kept == 0 || cleared == 0,
+            "clears of CPL_WRITE_ERR never fell on both sides of a failure");
+  endtask
+endclass
