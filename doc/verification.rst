@@ -122,6 +122,12 @@ Tests
    * - ``ring_resize``
      - top
      - fenced jobs across resizes of one or both rings, the indices each resize clears, ring writes ignored while enabled or busy, and no fence delay after a resize
+   * - ``status_race``
+     - top
+     - W1C clears of ``IRQ_STATUS`` and ``ERR_STATUS`` from three cycles before to three cycles after a completion sets them, with the set never lost, the same-cycle outcome of the register meet table, and every failure counted in ``ERR_COUNT``
+   * - ``ring_indices``
+     - top
+     - no fetch before the ``DRING_PROD`` write's B plus two cycles, a doorbell followed by ``ENABLE`` cleared three cycles later, and ``CRING_CONS`` values ahead, behind and a ring size behind on a full four-slot ring, each letting through the records the specification allows
    * - ``sat_count``
      - top
      - ``SAT_COUNT`` of unscaled jobs of 3,000 to 4,096 points against the model, back to back and with an output B error
