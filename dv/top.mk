@@ -59,6 +59,7 @@ TOP_CASES := \
 	reset:211 \
 	reset:311 \
 	in_place:141 \
+	overlap_inputs:151 \
 	status_race:161 \
 	ring_indices:162 \
 	regs:112 \

@@ -41,8 +41,23 @@ class ppl_tb_env;
     fork
       mem.run();
       lite.run();
+      watch_aw();
     join_none
     reset(8);
+  endtask
+
+  // cycle in which the AW in flight first appeared, counted like the commit that takes it
+  task watch_aw();
+    bit waiting = 0;
+    forever begin
+      @(negedge vif.clk);
+      if (!vif.rst_n) begin
+        waiting = 0;
+        continue;
+      end
+      if (vif.axi_req.aw_valid && !waiting) sb.aw_presented = vif.cycle + 1;
+      waiting = vif.axi_req.aw_valid && !vif.axi_rsp.aw_ready;
+    end
   endtask
 
   // a fault aimed at this job and the present rings, to be drawn by the test

@@ -385,6 +385,7 @@ endclass
 class ppl_tb_job;
   ppl_desc_t desc;
   int unsigned number;
+  int unsigned serial;
   bit [15:0] index;
   string stimulus = "random";
   ppl_sample_t samples[$];
@@ -413,9 +414,7 @@ class ppl_tb_job;
   longint unsigned load_error_cycle;
   longint unsigned record_b_cycle;
   int unsigned read_beats;
-  longint unsigned next_read;
   longint unsigned next_write;
-  int unsigned next_read_sample;
   int unsigned next_write_sample;
   longint unsigned first_ar_cycle;
   bit [31:0] guards[longint unsigned];
@@ -562,6 +561,53 @@ class ppl_tb_job;
     longint unsigned n = span_size();
     if (stride >= 5) return int'(n);
     return int'(((n - 1) * stride + 1 + BeatSamples - 1) / BeatSamples);
+  endfunction
+
+  // load bursts in order, split at 256-byte boundaries, or one per sample from stride 5
+  function int unsigned load_bursts();
+    if (desc.src_stride >= 5) return span_size();
+    return int'(((src_end() - 1) >> 8) - (src_low() >> 8)) + 1;
+  endfunction
+
+  function void load_burst(int unsigned k, output longint unsigned addr, output int unsigned len);
+    longint unsigned last;
+    if (desc.src_stride >= 5) begin
+      addr = src_sample_addr(k) & ~longint'(15);
+      len  = 0;
+      return;
+    end
+    addr = (k == 0) ? src_low() : ((src_low() >> 8) + k) << 8;
+    last = ((addr >> 8) + 1) << 8;
+    if (last > src_end()) last = src_end();
+    len = int'((last - addr) >> 4) - 1;
+  endfunction
+
+  function bit load_burst_is(int unsigned k, longint unsigned addr, int unsigned len);
+    longint unsigned want_addr;
+    int unsigned want_len;
+    if (k >= load_bursts()) return 0;
+    load_burst(k, want_addr, want_len);
+    return want_addr == addr && want_len == len;
+  endfunction
+
+  // whether the load from burst k on reads exactly what the other job's does from burst j on
+  function bit same_load_from(int unsigned k, ppl_tb_job other, int unsigned j);
+    longint unsigned addr;
+    int unsigned len;
+    int unsigned left = load_bursts() - k;
+    if (k > load_bursts() || j > other.load_bursts() || other.load_bursts() - j != left) return 0;
+    if (left == 0) return 1;
+    if (desc.src_stride < 5 && other.desc.src_stride < 5) begin
+      load_burst(k, addr, len);
+      return src_end() == other.src_end() && other.load_burst_is(j, addr, len);
+    end
+    if (desc.src_stride == other.desc.src_stride)
+      return src_sample_addr(k) == other.src_sample_addr(j);
+    for (int unsigned step = 0; step < left; step++) begin
+      load_burst(k + step, addr, len);
+      if (!other.load_burst_is(j + step, addr, len)) return 0;
+    end
+    return 1;
   endfunction
 
   function int unsigned in_beats();

@@ -1,4 +1,84 @@
+// One way to give the load bursts seen so far to jobs, keyed by job serial. The order of
+// different jobs' loads on AR is free, so a burst that several jobs could take next keeps
+// one reading per choice until later bursts, output AWs or records rule the others out.
+class ppl_tb_reading;
+  int unsigned taken[int unsigned];
+  int unsigned issued[int unsigned];
+  int unsigned beats[int unsigned];
+  longint unsigned first_presented[int unsigned];
+  longint unsigned last_beat[int unsigned];
+  longint unsigned failed_at[int unsigned];
+  int owners[$];
+
+  function ppl_tb_reading copy();
+    ppl_tb_reading clone = new();
+    clone.taken = taken;
+    clone.issued = issued;
+    clone.beats = beats;
+    clone.first_presented = first_presented;
+    clone.last_beat = last_beat;
+    clone.failed_at = failed_at;
+    clone.owners = owners;
+    return clone;
+  endfunction
+
+  function int unsigned taken_by(int unsigned serial);
+    return taken.exists(serial) ? taken[serial] : 0;
+  endfunction
+
+  function int unsigned beats_of(int unsigned serial);
+    return beats.exists(serial) ? beats[serial] : 0;
+  endfunction
+
+  function void take(int unsigned serial, int unsigned len, longint unsigned presented);
+    if (!taken.exists(serial)) begin
+      taken[serial] = 0;
+      issued[serial] = 0;
+      first_presented[serial] = presented;
+    end
+    taken[serial]++;
+    issued[serial] += len + 1;
+    owners.push_back(serial);
+  endfunction
+
+  function void forget(int unsigned serial);
+    taken.delete(serial);
+    issued.delete(serial);
+    beats.delete(serial);
+    first_presented.delete(serial);
+    last_beat.delete(serial);
+    failed_at.delete(serial);
+  endfunction
+
+  function string key();
+    string text = "";
+    foreach (owners[k]) text = {text, $sformatf("%0d,", owners[k])};
+    foreach (taken[serial])
+    text = {
+      text,
+      $sformatf(
+          ";%0d:%0d:%0d:%0d:%0d",
+          serial,
+          taken[serial],
+          beats_of(
+              serial
+          ),
+          last_beat.exists(
+              serial
+          ) ? last_beat[serial] : 0,
+          failed_at.exists(
+              serial
+          ) ? failed_at[serial] + 1 : 0
+      )
+    };
+    return text;
+  endfunction
+endclass
+
 class ppl_tb_scoreboard;
+  // readings kept at most, the least preferred dropped first
+  localparam int unsigned ReadingLimit = 32;
+
   ppl_tb_mem mem;
   longint unsigned seed;
 
@@ -21,6 +101,20 @@ class ppl_tb_scoreboard;
   int unsigned jobs_checked;
   int unsigned samples_checked;
 
+  // read bursts in AR order, and the jobs whose loads are still followed
+  bit read_is_fetch[$];
+  int unsigned read_beats_left[$];
+  ppl_tb_reading readings[$];
+  ppl_tb_job loaders[$];
+  int unsigned shared_reads;
+  int unsigned twin_reads;
+  int unsigned readings_dropped;
+  int unsigned most_readings = 1;
+
+  // first presentation of the AW in flight, and the first output AWs checked against loads
+  longint unsigned aw_presented;
+  int unsigned first_writes_checked;
+
   // owner of each output burst in AW order, held until its data and then its response
   ppl_tb_job data_owner[$];
   ppl_tb_job response_owner[$];
@@ -28,7 +122,9 @@ class ppl_tb_scoreboard;
   int unsigned contested_writes;
 
   function new(longint unsigned seed);
+    ppl_tb_reading start = new();
     this.seed = seed;
+    readings.push_back(start);
   endfunction
 
   function void clear_rings(longint unsigned dring_base, int unsigned dring_log2,
@@ -50,10 +146,16 @@ class ppl_tb_scoreboard;
   endfunction
 
   function void on_reset();
+    ppl_tb_reading start = new();
     foreach (all_jobs[k]) if (!all_jobs[k].completed) all_jobs[k].abandoned = 1;
     record_pending.delete();
     data_owner.delete();
     response_owner.delete();
+    read_is_fetch.delete();
+    read_beats_left.delete();
+    loaders.delete();
+    readings.delete();
+    readings.push_back(start);
   endfunction
 
   function longint unsigned dring_end();
@@ -66,8 +168,8 @@ class ppl_tb_scoreboard;
 
   function void add(ppl_tb_job job);
     job.number = ring_jobs.size();
+    job.serial = all_jobs.size();
     job.check_error = job.checks();
-    job.next_read = job.src_low();
     job.next_write = job.dst_low();
     job.output_predecessors.delete();
     if (job.check_error == ErrNone) begin
@@ -79,16 +181,8 @@ class ppl_tb_scoreboard;
     end
     ring_jobs.push_back(job);
     all_jobs.push_back(job);
+    if (job.check_error == ErrNone) loaders.push_back(job);
     slot_owner[job.index%(1<<dring_log2)] = job;
-  endfunction
-
-  function ppl_tb_job find_src(longint unsigned low, longint unsigned high);
-    foreach (all_jobs[k]) begin
-      ppl_tb_job job = all_jobs[k];
-      if (job.abandoned || job.completed) continue;
-      if (low < job.src_end() && high > job.src_low()) return job;
-    end
-    return null;
   endfunction
 
   function ppl_tb_job find_dst(longint unsigned low, longint unsigned high);
@@ -106,6 +200,8 @@ class ppl_tb_scoreboard;
     longint unsigned high = addr + 16 * longint'(len + 1);
     ppl_tb_job job;
     if (addr >= dring_base && addr < dring_end()) begin
+      read_is_fetch.push_back(1);
+      read_beats_left.push_back(len + 1);
       if (addr[4:0] != 0 || len % 2 != 1)
         ppl_tb_log::error($sformatf(
                           "descriptor fetch at 0x%010h len %0d splits a descriptor", addr, len));
@@ -124,71 +220,242 @@ class ppl_tb_scoreboard;
       return;
     end
 
-    job = find_src(addr, high);
-    if (job == null) begin
-      ppl_tb_log::error($sformatf(
-                        "read of 0x%010h len %0d outside every ring and active source", addr, len));
-      return;
+    read_is_fetch.push_back(0);
+    read_beats_left.push_back(len + 1);
+    attribute_load(addr, len, presented);
+  endfunction
+
+  function void drop_finished_loaders();
+    ppl_tb_job kept[$];
+    bit finished = 0;
+    foreach (loaders[l]) finished |= loaders[l].abandoned || loaders[l].completed;
+    if (!finished) return;
+    foreach (loaders[l]) begin
+      if (!loaders[l].abandoned && !loaders[l].completed) kept.push_back(loaders[l]);
+      else foreach (readings[r]) readings[r].forget(loaders[l].serial);
     end
-    if (high > job.src_end() || addr < job.src_low())
-      ppl_tb_log::error(
-          $sformatf(
-          "%s: read burst 0x%010h len %0d leaves the source span", job.describe(), addr, len));
-    if (!job.fetched)
-      ppl_tb_log::error($sformatf("%s: load before its descriptor", job.describe()));
-    if (!job.may_read())
-      ppl_tb_log::error(
-          $sformatf(
-          "%s: read issued for a rejected job (code %0d)", job.describe(), job.final_error()));
-    if (job.load_error && presented > job.load_error_cycle + LoadStopCycles)
-      ppl_tb_log::error($sformatf(
-                        "%s: read burst first presented %0d cycles after the load error",
-                        job.describe(),
-                        presented - job.load_error_cycle
-                        ));
-    if (!job.load_started) begin
-      job.first_ar_cycle = presented;
-      if (job.desc.fence) check_fence(job, presented);
-    end
-    job.load_started = 1;
-    if (!burst_in_order(
-            addr,
-            len,
-            job.desc.src_stride,
-            job.next_read,
-            job.src_end(),
-            job.src_sample_addr(
-                job.next_read_sample)
-        ))
-      ppl_tb_log::error($sformatf(
-                        "%s: read burst 0x%010h len %0d, expected the one at 0x%010h",
-                        job.describe(),
-                        addr,
-                        len,
-                        (job.desc.src_stride >= 5) ? job.src_sample_addr(
-                            job.next_read_sample
-                        ) : job.next_read
-                        ));
-    job.next_read = high;
-    job.next_read_sample++;
-    job.read_beats += len + 1;
+    loaders = kept;
+  endfunction
+
+  // why a job whose next load burst this is may not present it now, or "" if it may
+  function string load_hold(ppl_tb_reading reading, ppl_tb_job job, longint unsigned presented);
+    int unsigned serial = job.serial;
+    if (!job.fetched) return $sformatf("%s: load before its descriptor", job.describe());
+    if (job.desc.fence && reading.taken_by(serial) == 0) return fence_hold(job, presented);
+    if (reading.failed_at.exists(serial) && presented > reading.failed_at[serial] + LoadStopCycles)
+      return $sformatf(
+          "%s: read burst first presented %0d cycles after the load error",
+          job.describe(),
+          presented - reading.failed_at[serial]
+      );
+    return "";
   endfunction
 
   // a fenced load waits for the record response of every earlier job on the ring
-  function void check_fence(ppl_tb_job job, longint unsigned presented);
+  function string fence_hold(ppl_tb_job job, longint unsigned presented);
     for (int unsigned k = 0; k < job.number; k++) begin
       ppl_tb_job earlier = ring_jobs[k];
       if (earlier.abandoned) continue;
-      if (!earlier.record_acked || earlier.record_b_cycle >= presented) begin
-        ppl_tb_log::error($sformatf(
-                          "%s: input read presented in cycle %0d before the record response of %s",
-                          job.describe(),
-                          presented,
-                          earlier.describe()
-                          ));
+      if (!earlier.record_acked || earlier.record_b_cycle >= presented)
+        return $sformatf(
+            "%s: input read presented in cycle %0d before the record response of %s",
+            job.describe(),
+            presented,
+            earlier.describe()
+        );
+    end
+    return "";
+  endfunction
+
+  // Each reading gives the burst to every job whose next load burst it is and that may
+  // present it. Jobs whose loads are identical from here on are interchangeable, so only
+  // the earliest of them takes it. Readings are kept in order of preference, the earliest
+  // job first.
+  function void attribute_load(longint unsigned addr, int unsigned len, longint unsigned presented);
+    ppl_tb_reading next[$];
+    bit seen[string];
+    string hold = "";
+    bit shared = 0;
+    bit twins = 0;
+
+    drop_finished_loaders();
+    for (int pass = 0; pass < 2 && next.size() == 0; pass++) begin
+      if (pass == 1 && hold == "") break;
+      foreach (readings[r]) begin
+        ppl_tb_reading reading = readings[r];
+        ppl_tb_job takers[$];
+        foreach (loaders[l]) begin
+          ppl_tb_job job = loaders[l];
+          string why;
+          bit twin = 0;
+          if (!job.may_read() || !job.load_burst_is(reading.taken_by(job.serial), addr, len))
+            continue;
+          why = load_hold(reading, job, presented);
+          if (why != "" && hold == "") hold = why;
+          if (why != "" && pass == 0) continue;
+          foreach (takers[t])
+          if (takers[t].same_load_from(
+                  reading.taken_by(takers[t].serial), job, reading.taken_by(job.serial)
+              ))
+            twin = 1;
+          if (takers.size() > 0) shared = 1;
+          if (twin) twins = 1;
+          else takers.push_back(job);
+        end
+        foreach (takers[t]) begin
+          ppl_tb_reading branch = (takers.size() == 1) ? reading : reading.copy();
+          branch.take(takers[t].serial, len, presented);
+          next.push_back(branch);
+        end
+      end
+
+      // a job that may not present the burst yet still takes it, after the error
+      if (pass == 0 && next.size() == 0 && hold != "") ppl_tb_log::error(hold);
+    end
+    if (shared) shared_reads++;
+    if (twins) twin_reads++;
+
+    // readings that now agree in every count and cycle are one
+    if (next.size() > 1) begin
+      ppl_tb_reading distinct[$];
+      foreach (next[n]) begin
+        string key = next[n].key();
+        if (seen.exists(key)) continue;
+        seen[key] = 1;
+        distinct.push_back(next[n]);
+      end
+      next = distinct;
+    end
+
+    if (next.size() == 0) begin
+      report_stray_read(addr, len);
+      foreach (readings[r]) readings[r].owners.push_back(-1);
+      publish_loads();
+      return;
+    end
+    if (next.size() > most_readings) most_readings = next.size();
+    if (next.size() > ReadingLimit) begin
+      readings_dropped += next.size() - ReadingLimit;
+      next = next[0:ReadingLimit-1];
+    end
+    if (readings.size() == 1 && next.size() == 1) begin
+      readings = next;
+      publish_loads(next[0].owners[$]);
+      return;
+    end
+    readings = next;
+    publish_loads();
+  endfunction
+
+  // no job takes the burst, so the job whose input span holds it says why
+  function void report_stray_read(longint unsigned addr, int unsigned len);
+    longint unsigned high = addr + 16 * longint'(len + 1);
+    string dropped = (readings_dropped > 0) ? $sformatf(
+        " (%0d readings of earlier bursts dropped)", readings_dropped
+    ) : "";
+    foreach (all_jobs[k]) begin
+      ppl_tb_job job = all_jobs[k];
+      longint unsigned want_addr;
+      int unsigned want_len;
+      int unsigned taken;
+      if (job.abandoned || job.completed || addr >= job.src_end() || high <= job.src_low())
+        continue;
+      if (!job.may_read()) begin
+        ppl_tb_log::error(
+            $sformatf(
+            "%s: read issued for a rejected job (code %0d)", job.describe(), job.final_error()));
         return;
       end
+      taken = readings[0].taken_by(job.serial);
+      if (taken >= job.load_bursts()) continue;
+      job.load_burst(taken, want_addr, want_len);
+      ppl_tb_log::error($sformatf(
+                        "%s: read burst 0x%010h len %0d, expected the one at 0x%010h len %0d%s",
+                        job.describe(),
+                        addr,
+                        len,
+                        want_addr,
+                        want_len,
+                        dropped
+                        ));
+      return;
     end
+    ppl_tb_log::error(
+        $sformatf(
+        "read of 0x%010h len %0d outside every ring and unfinished load%s", addr, len, dropped));
+  endfunction
+
+  // the jobs show the preferred reading, only one job where no other can have changed
+  function void publish_loads(int only = -1);
+    if (only >= 0) publish_load(all_jobs[only]);
+    else foreach (loaders[l]) publish_load(loaders[l]);
+  endfunction
+
+  function void publish_load(ppl_tb_job job);
+    ppl_tb_reading reading = readings[0];
+    int unsigned   serial = job.serial;
+    job.load_started = reading.taken.exists(serial);
+    job.first_ar_cycle = job.load_started ? reading.first_presented[serial] : 0;
+    job.read_beats = job.load_started ? reading.issued[serial] : 0;
+    job.load_error = reading.failed_at.exists(serial);
+    job.load_error_cycle = job.load_error ? reading.failed_at[serial] : 0;
+  endfunction
+
+  // readings that break a rule of the specification are dropped, and an error is due
+  // only when none is left
+  function void keep_readings(bit keep[$], string why);
+    ppl_tb_reading kept[$];
+    foreach (readings[r]) if (keep[r]) kept.push_back(readings[r]);
+    if (kept.size() == 0) begin
+      if (why != "") ppl_tb_log::error(why);
+      return;
+    end
+    readings = kept;
+    publish_loads();
+  endfunction
+
+  // The first output AW of a job comes after every R beat of its own load and of every
+  // earlier job's load. A load cut short by an R error ends with the bursts it issued.
+  function void check_first_write(ppl_tb_job writer);
+    bit keep[$];
+    string why = "";
+    first_writes_checked++;
+    foreach (readings[r]) begin
+      ppl_tb_reading reading = readings[r];
+      string broken = "";
+      foreach (loaders[l]) begin
+        ppl_tb_job loader = loaders[l];
+        int unsigned serial = loader.serial;
+        int unsigned beats = reading.beats_of(serial);
+        bit failed = reading.failed_at.exists(serial);
+        int unsigned due = failed ? reading.issued[serial] : loader.in_beats();
+        if (serial > writer.serial || !loader.may_read()) continue;
+        if (beats == due && reading.last_beat[serial] < aw_presented) continue;
+        broken = $sformatf(
+            "%s: first output AW presented in cycle %0d with %0d of %0d R beats of the load of %s taken, the last in cycle %0d",
+            writer.describe(),
+            aw_presented,
+            beats,
+            due,
+            loader.describe(),
+            reading.last_beat.exists(
+                serial
+            ) ? reading.last_beat[serial] : 0
+        );
+        break;
+      end
+      if (why == "") why = broken;
+      keep.push_back(broken == "");
+    end
+    keep_readings(keep, why);
+  endfunction
+
+  // the record tells which of the jobs took the burst with the R error
+  function void settle_load_error(ppl_tb_job job, bit failed);
+    bit keep[$];
+    if (readings.size() < 2) return;
+    foreach (readings[r]) keep.push_back(readings[r].failed_at.exists(job.serial) == failed);
+    keep_readings(keep, "");
   endfunction
 
   // Bursts go up through the span. Up to stride 4 each runs to the next 256-byte boundary
@@ -204,7 +471,21 @@ class ppl_tb_scoreboard;
 
   function void on_r(longint unsigned addr, logic [1:0] resp, longint unsigned cycle);
     ppl_tb_job job;
-    if (addr >= dring_base && addr < dring_end()) begin
+    bit fetch;
+    bit last;
+    int owner_of_beat;
+    if (read_is_fetch.size() == 0) begin
+      ppl_tb_log::error($sformatf("R beat at 0x%010h with no read burst outstanding", addr));
+      return;
+    end
+    fetch = read_is_fetch[0];
+    last  = --read_beats_left[0] == 0;
+    if (last) begin
+      void'(read_is_fetch.pop_front());
+      void'(read_beats_left.pop_front());
+    end
+
+    if (fetch) begin
       int unsigned slot = int'((addr - dring_base) >> 5);
       if (!slot_owner.exists(slot)) return;
       job = slot_owner[slot];
@@ -213,11 +494,20 @@ class ppl_tb_scoreboard;
       if (resp != RespOkay) job.fetch_error = 1;
       return;
     end
-    if (resp == RespOkay) return;
-    job = find_src(addr, addr + 16);
-    if (job == null) return;
-    if (!job.load_error) job.load_error_cycle = cycle;
-    job.load_error = 1;
+
+    // the beat goes to the owner of the oldest load burst in every reading
+    owner_of_beat = (readings[0].owners.size() > 0) ? readings[0].owners[0] : -1;
+    foreach (readings[r]) begin
+      ppl_tb_reading reading = readings[r];
+      int owner = (reading.owners.size() > 0) ? reading.owners[0] : -1;
+      if (last) void'(reading.owners.pop_front());
+      if (owner < 0) continue;
+      reading.beats[owner] = reading.beats_of(owner) + 1;
+      reading.last_beat[owner] = cycle;
+      if (resp != RespOkay && !reading.failed_at.exists(owner)) reading.failed_at[owner] = cycle;
+    end
+    if (readings.size() == 1 && owner_of_beat >= 0) publish_loads(owner_of_beat);
+    else if (readings.size() > 1) publish_loads();
   endfunction
 
   function void on_aw(longint unsigned addr, int unsigned len, longint unsigned cycle);
@@ -259,6 +549,7 @@ class ppl_tb_scoreboard;
     job = output_owner(addr, len);
     data_owner.push_back(job);
     if (job == null) return;
+    if (job.out_aw_beats == 0) check_first_write(job);
     check_write(job, addr, len);
     if (job.output_predecessors.size() > 0) ordered_writes++;
     job.next_write = high;
@@ -474,6 +765,7 @@ class ppl_tb_scoreboard;
       return;
     end
 
+    if (job.may_read()) settle_load_error(job, record.error == ErrLoad);
     prediction(job);
     code = job.final_error();
     valid_result = code == ErrNone || code == ErrDrain;

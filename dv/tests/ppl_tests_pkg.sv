@@ -14,6 +14,7 @@ package ppl_tests_pkg;
   `include "ppl_test_record_error.svh"
   `include "ppl_test_ring_full.svh"
   `include "ppl_test_in_place.svh"
+  `include "ppl_test_overlap_inputs.svh"
   `include "ppl_test_reset.svh"
   `include "ppl_test_regs.svh"
   `include "ppl_test_perf.svh"
@@ -58,6 +59,7 @@ package ppl_tests_pkg;
     ppl_test_in_place in_place;
     ppl_test_status_race status_race;
     ppl_test_ring_indices ring_indices;
+    ppl_test_overlap_inputs overlap_inputs;
     case (name)
       "fft_sizes": begin
         fft_sizes = new(env);
@@ -158,6 +160,10 @@ package ppl_tests_pkg;
       "in_place": begin
         in_place = new(env);
         return in_place;
+      end
+      "overlap_inputs": begin
+        overlap_inputs = new(env);
+        return overlap_inputs;
       end
       "status_race": begin
         status_race = new(env);
