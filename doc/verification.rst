@@ -6,7 +6,7 @@ Poplar-FFT is verified by unit testbenches for the hardest units, one top-level 
 Testbench
 ---------
 
-The top-level testbench ``ppl_tb_top`` instantiates ``ppl_fft_top`` with the default configuration. The testbench drives the register port through an AXI4-Lite agent and answers the AXI4 master port from a memory model with random latency, backpressure and injected ``SLVERR`` and ``DECERR`` responses. A software model sets up the rings, posts descriptors, rings the doorbell and collects records by phase, by ``CRING_PROD`` or by interrupt. The scoreboard predicts every job with the reference model in ``ppl_ref_pkg``, which is written from the specification and matches output samples, ``EXPONENT``, ``PEAK`` and ``SAT_COUNT`` bit for bit. It also checks every bus transfer against the bus rules of the specification, including the strobes and the words between strided samples. Each output burst is given to the job whose next burst it is, and a job whose output shares a word with an earlier job's output can take a burst only after the earlier job's last one, as the specification orders overlapping outputs. A burst that no job can take, that two jobs could take, or that comes ahead of an overlapping earlier job's output fails the test. A test is a class in ``dv/tests`` that builds jobs and runs them through this environment, and it is selected with ``+TEST=<name>`` and ``+SEED=<n>``.
+The top-level testbench ``ppl_tb_top`` instantiates ``ppl_fft_top`` with the default configuration. The testbench drives the register port through an AXI4-Lite agent and answers the AXI4 master port from a memory model with random latency, backpressure and injected ``SLVERR`` and ``DECERR`` responses. A software model sets up the rings, posts descriptors, rings the doorbell and collects records by phase, by ``CRING_PROD`` or by interrupt. The scoreboard predicts every job with the reference model in ``ppl_ref_pkg``, which is written from the specification and matches output samples, ``EXPONENT``, ``PEAK`` and ``SAT_COUNT`` bit for bit. It also checks every bus transfer against the bus rules of the specification, including the strobes and the words between strided samples. Each output burst is given to the job whose next burst it is, and a job whose output shares a word with an earlier job's output can take a burst only after the earlier job's last one, as the specification orders overlapping outputs. A burst that no job can take, that two jobs could take, or that comes ahead of an overlapping earlier job's output fails the test. Load bursts are given to jobs the same way, by each job's next expected burst, because the specification leaves the order of different jobs' loads on the read channel free except for ``FENCE``. Where several jobs could take a load burst, the scoreboard keeps one reading per choice (at most 32) until later bursts, output AWs or records rule the others out, and jobs whose remaining loads are identical are interchangeable, so the earliest takes the burst. A load burst that no reading explains, or that comes before its descriptor, ahead of a fence or more than two cycles after the job's R error, fails the test. Each R beat follows its AR, so an R error is charged to the job whose burst it ends. The first output AW of every job must follow the last R beat of its own load and of every earlier job's load. A test is a class in ``dv/tests`` that builds jobs and runs them through this environment, and it is selected with ``+TEST=<name>`` and ``+SEED=<n>``.
 
 Stimulus is constrained-random. A job is a ``ppl_tb_job_item`` with ``rand`` size exponents, direction, mode, pass and output shifts, reserved bits, fence, tag, strides and buffer placement, and one ``randomize()`` builds one descriptor. Its constraints hold the legal set of 59 sizes, each descriptor check in the specification's order, the three stride classes, address alignment and 4 KB crossings. The payload is sized and filled in ``post_randomize``. A test selects jobs by ``constraint_mode()``, an inline ``with`` or a helper of ``ppl_tb_gen`` that applies one. The memory model draws its latency range, per-channel backpressure and fault injection (target, response, burst and beat) from a randomized policy object per test. Everything is seeded from ``+SEED``, so a case reruns identically. Note that ``randomize()`` needs the z3 solver at run time.
 
@@ -116,6 +116,9 @@ Tests
    * - ``in_place``
      - top
      - outputs over their own input at both size classes, both directions and unit and larger strides, outputs over the input of a job queued ahead, and outputs over an earlier output, each checked by the scoreboard and again by the test's own bus monitor, with every job's first output AW after the last R beat of its own and every earlier load, and memory left holding the later job's samples
+   * - ``overlap_inputs``
+     - top
+     - twelve rounds of five jobs posted together on one source buffer (an identical pair, another size, another stride class and a later start), six of them on a busy bus and two with an R error in the shared buffer, with at least half the rounds reaching a load burst that two jobs could take
    * - ``regs``
      - top
      - reset values, unmapped offsets, read-only registers, field widths, strobes and the ring setup lock
