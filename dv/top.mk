@@ -62,6 +62,12 @@ TOP_CASES := \
 	overlap_inputs:151 \
 	status_race:161 \
 	ring_indices:162 \
+	ring_wrap:171 \
+	fetch_limit:172 \
+	reset_cut:173 \
+	cring_ahead:174 \
+	read_update:175 \
+	reg_lanes:176 \
 	regs:112 \
 	perf:113 \
 	file:114

@@ -30,6 +30,12 @@ package ppl_tests_pkg;
   `include "ppl_test_stride_rate.svh"
   `include "ppl_test_status_race.svh"
   `include "ppl_test_ring_indices.svh"
+  `include "ppl_test_ring_wrap.svh"
+  `include "ppl_test_fetch_limit.svh"
+  `include "ppl_test_reset_cut.svh"
+  `include "ppl_test_cring_ahead.svh"
+  `include "ppl_test_read_update.svh"
+  `include "ppl_test_reg_lanes.svh"
 
   function automatic ppl_tb_test create(string name, ppl_tb_env env);
     ppl_test_fft_sizes fft_sizes;
@@ -59,6 +65,12 @@ package ppl_tests_pkg;
     ppl_test_in_place in_place;
     ppl_test_status_race status_race;
     ppl_test_ring_indices ring_indices;
+    ppl_test_ring_wrap ring_wrap;
+    ppl_test_fetch_limit fetch_limit;
+    ppl_test_reset_cut reset_cut;
+    ppl_test_cring_ahead cring_ahead;
+    ppl_test_read_update read_update;
+    ppl_test_reg_lanes reg_lanes;
     ppl_test_overlap_inputs overlap_inputs;
     case (name)
       "fft_sizes": begin
@@ -172,6 +184,30 @@ package ppl_tests_pkg;
       "ring_indices": begin
         ring_indices = new(env);
         return ring_indices;
+      end
+      "ring_wrap": begin
+        ring_wrap = new(env);
+        return ring_wrap;
+      end
+      "fetch_limit": begin
+        fetch_limit = new(env);
+        return fetch_limit;
+      end
+      "reset_cut": begin
+        reset_cut = new(env);
+        return reset_cut;
+      end
+      "cring_ahead": begin
+        cring_ahead = new(env);
+        return cring_ahead;
+      end
+      "read_update": begin
+        read_update = new(env);
+        return read_update;
+      end
+      "reg_lanes": begin
+        reg_lanes = new(env);
+        return reg_lanes;
       end
       default: return null;
     endcase

@@ -1,0 +1,196 @@
+class ppl_test_read_update extends ppl_tb_test;
+  localparam int unsigned ResponseDelay = 24;
+  localparam int MaxOffset = 2;
+
+  longint unsigned rises[$];
+  longint unsigned latency;
+  bit calibrated;
+  int unsigned at_update[2];
+  int unsigned after_update[2];
+  int unsigned counters_early;
+
+  function new(ppl_tb_env env);
+    super.new("read_update", env);
+  endfunction
+
+  task watch_irq();
+    bit level = 0;
+    forever begin
+      @(negedge env.vif.clk);
+      if ((env.vif.irq === 1'b1) && !level) rises.push_back(env.vif.cycle);
+      level = env.vif.irq === 1'b1;
+    end
+  endtask
+
+  task record_due(ppl_tb_job job, output longint unsigned due);
+    longint unsigned slot = env.sw.slot_addr(16'(job.number));
+    due = 0;
+    for (int unsigned polls = 0; polls < 100000; polls++) begin
+      @(negedge env.vif.clk);
+      foreach (env.mem.responses[k]) begin
+        if (env.mem.responses[k].addr == slot) begin
+          due = env.mem.responses[k].due;
+          return;
+        end
+      end
+    end
+    ppl_tb_log::error($sformatf("%s: record never written", job.describe()));
+  endtask
+
+  // read accepted in the given cycle when the port is free
+  task read_at(longint unsigned cycle, logic [LiteAddrWidth-1:0] addr, output ppl_tb_lite_txn txn);
+    txn = new();
+    txn.addr = addr;
+    txn.eager = 1;
+    @(negedge env.vif.clk);
+    while (env.vif.cycle + 2 < cycle) @(negedge env.vif.clk);
+    env.lite.post(txn);
+  endtask
+
+  task finish_read(ppl_tb_lite_txn txn);
+    for (int unsigned polls = 0; polls < 1000 && !txn.done; polls++) env.cycles(1);
+    fail_if(!txn.done || txn.resp != RespOkay, $sformatf("read of 0x%03h failed", txn.addr));
+  endtask
+
+  // A read aimed near the cycle in which a record response sets IRQ_STATUS, and the read
+  // right after it. With the interrupt enabled, irq_o rises in the first cycle that holds
+  // the new value, so a read accepted up to that edge returns the old value and any later
+  // read the new one. CRING_PROD and ERR_COUNT count the same response, and a read accepted
+  // after the edge must include it.
+  task trial(bit error, logic [LiteAddrWidth-1:0] addr, int offset);
+    ppl_tb_job job = env.gen.rejected("mode");
+    ppl_tb_lite_txn first;
+    ppl_tb_lite_txn next;
+    longint unsigned due;
+    longint unsigned rise = 0;
+    longint unsigned started;
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    string field = error ? "ERR" : "CPL";
+
+    env.lite.write_ok(RegIrqStatus, 3);
+    env.sw.read_reg(addr, old_value);
+    case (addr)
+      RegIrqStatus: new_value = error ? 32'h3 : 32'h1;
+      default: new_value = old_value + 1;
+    endcase
+    started = env.vif.cycle;
+    env.sw.post(job);
+    if (error) begin
+      ppl_tb_fault fault = env.fault_on(null);
+      int unsigned slot = job.number % (1 << env.sw.cring_log2);
+      if (!fault.randomize() with {
+            target == FaultRecord;
+            unit == slot;
+          })
+        ppl_tb_log::error("randomize() found no record fault");
+      env.mem.add_fault(fault);
+    end
+    env.sw.kick();
+    record_due(job, due);
+    if (due == 0) return;
+
+    if (calibrated) begin
+      read_at(due + latency + longint'(offset), addr, first);
+      finish_read(first);
+      next = new();
+      next.addr = addr;
+      next.eager = 1;
+      env.lite.post(next);
+      finish_read(next);
+    end
+    for (int unsigned polls = 0; polls < 2000 && !job.record_acked; polls++) env.cycles(1);
+    env.cycles(8);
+    foreach (rises[k]) if (rises[k] >= started && rise == 0) rise = rises[k];
+    if (rise == 0) begin
+      ppl_tb_log::error($sformatf("%s: irq_o never rose for IRQ_STATUS.%s", job.describe(), field));
+      return;
+    end
+    if (!calibrated) begin
+      latency = rise - due;
+      calibrated = 1;
+      $display("read_update: irq_o rises %0d cycles after the record response is due", latency);
+      return;
+    end
+    fail_if(
+        rise != due + latency, $sformatf(
+        "irq_o rose %0d cycles after the record response was due, earlier %0d", rise - due, latency
+        ));
+
+    if (addr == RegIrqStatus) begin
+      if (first.accept_cycle == rise) at_update[error]++;
+      if (first.accept_cycle == rise + 1) after_update[error]++;
+      fail_if(first.rdata != ((first.accept_cycle > rise) ? new_value : old_value), $sformatf(
+              "IRQ_STATUS read accepted in cycle %0d returned 0x%0h, IRQ_STATUS.%s set at the edge of cycle %0d",
+              first.accept_cycle,
+              first.rdata,
+              field,
+              rise
+              ));
+    end else begin
+      if (first.accept_cycle <= rise && first.rdata == new_value) counters_early++;
+      fail_if(first.accept_cycle > rise && first.rdata != new_value, $sformatf(
+              "register 0x%03h read accepted in cycle %0d returned 0x%0h, expected 0x%0h after IRQ_STATUS.%s was set at the edge of cycle %0d",
+              addr,
+              first.accept_cycle,
+              first.rdata,
+              new_value,
+              field,
+              rise
+              ));
+      fail_if(first.rdata != old_value && first.rdata != new_value, $sformatf(
+              "register 0x%03h read returned 0x%0h, expected 0x%0h or 0x%0h",
+              addr,
+              first.rdata,
+              old_value,
+              new_value
+              ));
+    end
+    fail_if(next.rdata != new_value, $sformatf(
+            "register 0x%03h read after the one accepted in cycle %0d returned 0x%0h, expected 0x%0h",
+            addr,
+            first.accept_cycle,
+            next.rdata,
+            new_value
+            ));
+  endtask
+
+  task collect();
+    ppl_tb_job none[$];
+    env.sw.find = FindByProducer;
+    env.sw.run_jobs(none);
+  endtask
+
+  task body();
+    logic [LiteAddrWidth-1:0] regs[3] = '{RegIrqStatus, RegCringProd, RegErrCount};
+    fork
+      watch_irq();
+    join_none
+    env.setup_rings(4, 4);
+    env.mem.b_delay_min = ResponseDelay;
+    env.mem.b_delay_max = ResponseDelay;
+    env.sw.enable(1, 1);
+    env.sw.cons_batch = 1;
+    trial(0, RegIrqStatus, 0);
+    collect();
+    foreach (regs[r]) begin
+      for (int offset = -MaxOffset; offset <= MaxOffset; offset++) begin
+        for (int error = 0; error < 2; error++) begin
+          if (regs[r] == RegErrCount && !error) continue;
+          trial(error[0], regs[r], offset);
+          collect();
+        end
+      end
+    end
+    env.mem.b_delay_min = 0;
+    env.mem.b_delay_max = 0;
+    $display(
+        "read_update: IRQ_STATUS reads at the update edge %0d CPL and %0d ERR, one cycle later %0d and %0d, counters read new at the edge %0d times",
+        at_update[0], at_update[1], after_update[0], after_update[1], counters_early);
+    foreach (at_update[e])
+      fail_if(
+          at_update[e] == 0 || after_update[e] == 0, $sformatf(
+          "IRQ_STATUS.%s never read at the edge that sets it and one cycle later", e ? "ERR" : "CPL"
+          ));
+  endtask
+endclass
