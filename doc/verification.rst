@@ -131,6 +131,24 @@ Tests
    * - ``ring_indices``
      - top
      - no fetch before the ``DRING_PROD`` write's B plus two cycles, a doorbell followed by ``ENABLE`` cleared three cycles later, and ``CRING_CONS`` values ahead, behind and a ring size behind on a full four-slot ring, each letting through the records the specification allows
+   * - ``ring_wrap``
+     - top
+     - 65,579 descriptors, mostly rejected, with legal jobs on both sides of index 65,536, the index registers read as wrapped 16-bit counts, ``DESC_INDEX`` and ``PHASE`` across the wrap, a completion ring held full across it, and ``FIRST_INDEX`` of a record error after it
+   * - ``fetch_limit``
+     - top
+     - a full completion ring holding a fenced job, with ``DRING_CONS`` at most eight descriptors past it and equal to the descriptors returned on the bus
+   * - ``reset_cut``
+     - top
+     - reset cutting a register write with AW, W or both taken or its B presented (one ``SLVERR``), every register back at its reset value and the next write stored, and reset from three cycles before to three after a failed record write, with ``ERR_STATUS``, ``ERR_COUNT`` and ``IRQ_STATUS`` at zero after it
+   * - ``cring_ahead``
+     - top
+     - ``CRING_CONS`` written ahead of ``CRING_PROD`` while record responses are held back, with a ring's worth of records written at once and the next one held
+   * - ``read_update``
+     - top
+     - reads of ``IRQ_STATUS`` accepted at the edge that sets it (old value, then the new one on the next read), and of ``CRING_PROD`` and ``ERR_COUNT`` around a record
+   * - ``reg_lanes``
+     - top
+     - ``DRING_SIZE`` and ``CRING_SIZE`` writes without byte 0, W1C writes without byte 0, and one-byte writes of ``DRING_PROD`` and ``CRING_CONS`` that leave the other bytes and act on the doorbell and the ring
    * - ``sat_count``
      - top
      - ``SAT_COUNT`` of unscaled jobs of 3,000 to 4,096 points against the model, back to back and with an output B error
