@@ -25,7 +25,7 @@ $(shell mkdir -p $(COV_DIR) $(COV_DATA); echo '$(COV_VFLAGS)' | cmp -s - $(COV_S
 # one data file per simulation run of the unit and top-level suites
 COV_RUNS = \
 	$(foreach seed,$(ADDR_SEEDS),addr_$(seed)) \
-	$(foreach name,sram sram_macros pool load drain,buffers_$(name)) \
+	$(foreach name,sram sram_macros sram_macros_reduced pool pool_reduced load drain,buffers_$(name)) \
 	compute dma datapath \
 	$(foreach test,$(FRONT_TESTS),$(foreach seed,$(FRONT_SEEDS),front_$(test)_$(seed))) \
 	$(foreach seed,$(PARTS_SEEDS),parts_$(seed)) \

@@ -117,12 +117,22 @@ module tb_addr;
   int unsigned tests_passed = 0;
   int unsigned tests_failed = 0;
   int unsigned item_errors = 0;
+  int unsigned item_comparisons = 0;
   int unsigned total_errors = 0;
-  size_key_t   sizes            [$];
-  bit          size_failed      [int];
-  string       size_cycles      [int];
+  int unsigned items_closed = 0;
+  int unsigned plans_compared = 0;
+  int unsigned entries_compared = 0;
+  int unsigned groups_compared = 0;
+  int unsigned items_planned = 0;
+  int unsigned plans_planned = 0;
+  int unsigned entries_planned = 0;
+  int unsigned groups_planned = 0;
+  size_key_t   sizes                [$];
+  bit          size_failed          [int];
+  string       size_cycles          [int];
 
   function automatic void check(bit condition, string message);
+    item_comparisons++;
     if (!condition) begin
       item_errors++;
       total_errors++;
@@ -133,14 +143,16 @@ module tb_addr;
   endfunction
 
   function automatic void close_item(string name, int size = 0);
-    if (item_errors == 0) begin
+    items_closed++;
+    if (item_errors == 0 && item_comparisons != 0) begin
       tests_passed++;
     end else begin
       tests_failed++;
       if (size != 0) size_failed[size] = 1;
-      $display("FAIL %s (%0d errors)", name, item_errors);
+      $display("FAIL %s (%0d errors, %0d comparisons)", name, item_errors, item_comparisons);
     end
     item_errors = 0;
+    item_comparisons = 0;
   endfunction
 
   // reference model of sizes, groups and passes
@@ -385,6 +397,7 @@ module tb_addr;
     end
     expected = expected_planned.pop_front();
     planned_seen++;
+    plans_compared++;
     check(planned.job == expected.job, $sformatf("job mismatch seq %0d", expected.job.seq));
     check(planned.plan == expected.plan, $sformatf(
           "plan mismatch p2 %0d p3 %0d p5 %0d mode %0d: got %h expected %h",
@@ -504,6 +517,7 @@ module tb_addr;
       if (gen_valid && gen_ready) begin
         bit [NumBanks-1:0] bank_hit = '0;
         groups++;
+        groups_compared++;
 
         // lanes, indices and banks
         for (int lane = 0; lane < NumLanes; lane++) begin
@@ -620,6 +634,7 @@ module tb_addr;
       sweep_index   = IndexWidth'(t);
       sweep_odd_sum = BankWidth'(model_odd_sum(k, t));
       #1;
+      entries_compared++;
       check(sweep_bank == model_bank(k, t), $sformatf(
             "N=%0d bank of %0d is %0d, expected %0d", n, t, sweep_bank, model_bank(k, t)));
       check(sweep_offset == t / 8, $sformatf("N=%0d offset of %0d", n, t));
@@ -654,6 +669,17 @@ module tb_addr;
     end
     check(sizes.size() == 59, $sformatf("%0d legal sizes, expected 59", sizes.size()));
     close_item("size list");
+
+    // planned counts, from the size list alone
+    items_planned = 4 + 1 + 12;
+    plans_planned = 3 * sizes.size() + 2000 + 300;
+    foreach (sizes[s]) begin
+      items_planned += 1 + 3 * pass_count(sizes[s]);
+      entries_planned += size_of(sizes[s]);
+      for (int pass = 0; pass < pass_count(sizes[s]); pass++) begin
+        groups_planned += 3 * pass_info(sizes[s], pass).groups;
+      end
+    end
 
     job_valid = 1'b0;
     job = '0;
@@ -755,6 +781,10 @@ module tb_addr;
                size_failed.exists(n) ? "FAILED" : "ok");
     end
 
+    $display(
+        "addr: %0d items closed (%0d planned), %0d plans compared (%0d planned), %0d map entries compared (%0d planned), %0d groups compared (%0d planned)",
+        items_closed, items_planned, plans_compared, plans_planned, entries_compared,
+        entries_planned, groups_compared, groups_planned);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     running = 1'b0;
   end

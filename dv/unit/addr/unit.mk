@@ -1,5 +1,9 @@
 ADDR_BUILD := $(BUILD)/addr
 ADDR_SEEDS := 1 2
+
+# the count line of the testbench and the items that must reach their plan
+ADDR_ITEMS := items closed,plans compared,map entries compared,groups compared
+
 ADDR_SOURCES := \
   rtl/ppl_pkg.sv \
   rtl/ppl_size_rom_pkg.sv \
@@ -21,8 +25,8 @@ test-addr:
 	    +verilator+quiet $(call cov_file,addr_$$seed) > $$log 2>&1; \
 	  status=$$?; \
 	  cat $$log; \
+	  awk -v name=addr -v items='$(ADDR_ITEMS)' -f dv/unit/result.awk $$log || exit 1; \
 	  test $$status -eq 0 || exit 1; \
-	  tail -n 1 $$log | grep -Eq '^[1-9][0-9]* passed, 0 failed$$' || exit 1; \
 	done
 
 UNIT_TESTS += test-addr

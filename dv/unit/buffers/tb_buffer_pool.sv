@@ -8,6 +8,14 @@ module tb_buffer_pool
 
   localparam int NumPorts = 4;
   localparam int WatchdogCycles = 100000;
+  localparam int RandomCycles = 20000;
+  localparam int ResetTrafficCycles = 3000;
+
+  // planned counts: three known lanes read a cycle of random traffic, and the five comparisons
+  // of every traffic cycle on top of the reads
+  localparam int ReadsPlanned = 3 * (RandomCycles + ResetTrafficCycles);
+  localparam int ComparisonsPlanned = 5 * (RandomCycles + ResetTrafficCycles) + ReadsPlanned;
+  localparam int ScenariosPlanned = 6;
 
   // port order in the testbench
   localparam int LoadWrite = 0;
@@ -103,6 +111,8 @@ module tb_buffer_pool
   int passed = 0;
   int failed = 0;
   int reads_checked = 0;
+  int comparisons = 0;
+  int scenario_mark = 0;
   int load_grants = 0;
   int dst_grants = 0;
   int double_releases = 0;
@@ -237,12 +247,14 @@ module tb_buffer_pool
       if (expected[r].size() != 0 && expected[r][0].cycle == cycle) begin
         e = expected[r].pop_front();
       end
+      comparisons++;
       if (rdata[r].valid !== e.valid) begin
         fail($sformatf("read port %0d valid %b, expected %b", r, rdata[r].valid, e.valid));
       end
       for (int l = 0; l < NumLanes; l++) begin
         if (e.valid[l] && e.known[l]) begin
           reads_checked++;
+          comparisons++;
           if (rdata[r].data[l] !== e.data[l]) begin
             fail($sformatf(
                  "read port %0d lane %0d data %h, expected %h", r, l, rdata[r].data[l], e.data[l]));
@@ -253,6 +265,7 @@ module tb_buffer_pool
     foreach (owned[b]) begin
       model_free[b] = !owned[b];
     end
+    comparisons++;
     if (free !== model_free) begin
       fail($sformatf("free %b, expected %b", free, model_free));
     end
@@ -299,6 +312,7 @@ module tb_buffer_pool
     int after = count - (dst_fire ? 1 : 0);
     bit load_expected = (after >= 2) || (after >= 1 && head_has_dst);
     bit load_fire = load_claim_valid && load_claim_ready;
+    comparisons += 2;
     if (dst_claim_ready !== dst_expected) begin
       fail($sformatf("dst ready %b with %0d free", dst_claim_ready, count));
     end
@@ -427,13 +441,16 @@ module tb_buffer_pool
     run_commands();
   endtask
 
+  // a scenario passes only on comparisons of its own
   task automatic scenario(string name, int start_errors);
-    if (errors == start_errors) begin
+    int made = comparisons - scenario_mark;
+    scenario_mark = comparisons;
+    if (errors == start_errors && made > 0) begin
       passed++;
       $display("PASS %s", name);
     end else begin
       failed++;
-      $display("FAIL %s", name);
+      $display("FAIL %s (%0d comparisons)", name, made);
     end
   endtask
 
@@ -445,6 +462,7 @@ module tb_buffer_pool
     // reset state
     start = errors;
     repeat (3) @(negedge clk_i);
+    comparisons++;
     if (free !== '1) begin
       fail("buffers not free after reset");
     end
@@ -472,6 +490,7 @@ module tb_buffer_pool
     push_claim(1'b0, 1'b1, 1'b0);
     push_claim(1'b1, 1'b0, 1'b1);
     run_commands();
+    comparisons++;
     if (free !== '0) begin
       fail("buffers left free after the claim sequence");
     end
@@ -482,6 +501,7 @@ module tb_buffer_pool
     push_release(PickOwned, PickOwned);
     push_release(PickOwned, PickOwned);
     run_commands();
+    comparisons++;
     if (free !== '1) begin
       fail($sformatf("free %b after four releases", free));
     end
@@ -519,7 +539,7 @@ module tb_buffer_pool
     start = errors;
     density = 80;
     stim = StimRandom;
-    repeat (20000) @(negedge clk_i);
+    repeat (RandomCycles) @(negedge clk_i);
     stim = StimIdle;
     repeat (PoolReadLatency + 2) @(negedge clk_i);
     scenario("random traffic", start);
@@ -538,19 +558,24 @@ module tb_buffer_pool
     wait (rst_ni);
     wait (commands.size() == 0);
     @(negedge clk_i);
+    comparisons++;
     if ($countones(free) != NumBuffers - 2) begin
       fail($sformatf("free %b after both claims in the first cycle", free));
     end
     stim = StimIdle;
     claim_all();
     stim = StimRandom;
-    repeat (3000) @(negedge clk_i);
+    repeat (ResetTrafficCycles) @(negedge clk_i);
     stim = StimIdle;
     repeat (PoolReadLatency + 2) @(negedge clk_i);
     scenario("reset in mid-traffic", start);
 
-    $display("%0d reads checked, %0d load grants, %0d dst grants, %0d double releases",
-             reads_checked, load_grants, dst_grants, double_releases);
+    $display("%0d load grants, %0d dst grants, %0d double releases", load_grants, dst_grants,
+             double_releases);
+    $display(
+        "pool: %0d scenarios closed (%0d planned), %0d reads checked (%0d planned), %0d comparisons made (%0d planned)",
+        passed + failed, ScenariosPlanned, reads_checked, ReadsPlanned, comparisons,
+        ComparisonsPlanned);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

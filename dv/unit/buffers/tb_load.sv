@@ -17,6 +17,7 @@ module tb_load #(
   localparam ppl_cfg_t LoadCfg = load_cfg();
 
   localparam int WatchdogCycles = 2000000;
+  localparam int ScenariosPlanned = 12;
   localparam int BurstBeats = 16;
 
   typedef struct {
@@ -159,6 +160,10 @@ module tb_load #(
   int passed = 0;
   int failed = 0;
   int words_checked = 0;
+  int jobs_compared = 0;
+  int scenario_mark = 0;
+  int jobs_planned = 0;
+  int words_planned = 0;
   int outstanding = 0;
   int max_outstanding = 0;
   int loaded_count = 0;
@@ -398,6 +403,7 @@ module tb_load #(
     if (loaded_valid && order.size() != 0 && !jobs[order[0]].presented) begin
       job_t job = jobs[order[0]];
       jobs[order[0]].presented = 1'b1;
+      jobs_compared++;
       if (job.error != ErrNone || job.error_beat >= 0) begin
         fail($sformatf("job %0d presented as loaded, expected a token", job.id));
       end else if (loaded.job.seq != SeqWidth'(job.id) || loaded.buffer != BufferWidth'(job.buffer)) begin
@@ -601,6 +607,7 @@ module tb_load #(
         ppl_err_e expected_error = (job.error != ErrNone) ? job.error : ErrLoad;
         complete_later(id);
         token_count++;
+        jobs_compared++;
         if (job.fence && job.error != ErrNone && owed_id != id) begin
           fenced_tokens_early++;
         end
@@ -667,13 +674,16 @@ module tb_load #(
     end
   endtask
 
+  // a scenario passes only on jobs compared inside it
   task automatic scenario(string name, int start_errors);
-    if (errors == start_errors) begin
+    int compared = jobs_compared - scenario_mark;
+    scenario_mark = jobs_compared;
+    if (errors == start_errors && compared > 0) begin
       passed++;
       $display("PASS %s", name);
     end else begin
       failed++;
-      $display("FAIL %s", name);
+      $display("FAIL %s (%0d jobs compared)", name, compared);
     end
   endtask
 
@@ -718,13 +728,21 @@ module tb_load #(
     if (sizes.size() != 59) begin
       fail($sformatf("%0d legal sizes, expected 59", sizes.size()));
     end
+
+    // planned counts: every size three times without error, then the directed and random jobs
+    // of the later scenarios, of which only the three after the reset are sure to be compared
+    jobs_planned = 3 * sizes.size() + 8 + 9 + 6 + 120 + 8 + 2 + 11 + 7 + 4 + 3;
+    foreach (sizes[k]) begin
+      words_planned += 3 * size_of(sizes[k]);
+    end
     wait (rst_ni);
 
     // every size forward and inverse, with full-scale and edge samples
     start = errors;
     foreach (sizes[k]) begin
       for (int inverse = 0; inverse < 2; inverse++) begin
-        int id = new_job(sizes[k], ErrNone, -1, (k + inverse) % 4);
+        // a static declaration would run its initializer once, at time zero
+        automatic int id = new_job(sizes[k], ErrNone, -1, (k + inverse) % 4);
         jobs[id].inverse = 1'(inverse);
       end
     end
@@ -930,7 +948,11 @@ module tb_load #(
     wait_drained();
     scenario("reset in mid-load", start);
 
-    $display("%0d words checked, %0d loaded, %0d tokens", words_checked, loaded_count, token_count);
+    $display("%0d loaded, %0d tokens", loaded_count, token_count);
+    $display(
+        "load: %0d scenarios closed (%0d planned), %0d jobs compared (%0d planned), %0d words checked (%0d planned)",
+        passed + failed, ScenariosPlanned, jobs_compared, jobs_planned, words_checked,
+        words_planned);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -7,6 +7,7 @@ module tb_sram #(
 
   localparam int AddrWidth = $clog2(Depth);
   localparam int Cycles = 20000;
+  localparam int ReadsPlanned = Cycles / 2;
 
   logic clk_i = 1'b0;
   logic req;
@@ -84,13 +85,13 @@ module tb_sram #(
     end
     traffic(Cycles, 40);
     traffic(Cycles / 4, 5);
-    if (errors == start && reads > Cycles / 2) begin
+    if (errors == start && reads >= ReadsPlanned) begin
       passed++;
     end else begin
       failed++;
     end
 
-    $display("%0d reads checked", reads);
+    $display("sram: %0d reads compared (%0d planned)", reads, ReadsPlanned);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -16,6 +16,13 @@ module tb_compute;
   localparam int OperandBits = 18;
   localparam int WordBits = 20;
 
+  // planned counts: the jobs of every phase but the reset, six design checks on each, and the
+  // checks of the size list and of the model against a double-precision DFT
+  localparam int JobsPlanned = 12 + 2 * 9 + 2 * 7 + 10 + 16 + 6;
+  localparam int ResultChecksPlanned = 6 * JobsPlanned;
+  localparam int DesignChecksPlanned = ResultChecksPlanned;
+  localparam int ModelChecksPlanned = 1 + 3 * 2 + 6 * 2;
+
   typedef enum int {
     PatRandom,
     PatGauss,
@@ -144,6 +151,10 @@ module tb_compute;
   // results
   int passed;
   int failed;
+  int jobs_compared;
+  int result_checks;
+  int model_checks;
+  int model_failed;
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -151,6 +162,22 @@ module tb_compute;
     end else begin
       failed++;
       $display("FAIL at cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // the checks of one result
+  function automatic void result_check(input bit ok, input string what);
+    result_checks++;
+    check(ok, what);
+  endfunction
+
+  // Checks of the testbench and its model alone are counted apart, so they never stand in for
+  // a check of the design. A failure still fails the run.
+  function automatic void model_check(input bit ok, input string what);
+    model_checks++;
+    if (!ok) begin
+      model_failed++;
+      $display("FAIL model: %s", what);
     end
   endfunction
 
@@ -813,23 +840,24 @@ module tb_compute;
         continue;
       end
       j = expect_q.pop_front();
+      jobs_compared++;
 
-      check(result.job == j.job && result.plan == j.plan, $sformatf(
-            "job %0d descriptor and plan carried through", j.id));
-      check(result.exponent == ExpWidth'(j.exponent), $sformatf(
-            "job %0d exponent %0d expected %0d", j.id, result.exponent, j.exponent));
-      check(result.range == range_of(j), $sformatf(
-            "job %0d range %p expected %p", j.id, result.range, range_of(j)));
-      check(result.sat_count == SatWidth'(j.sat), $sformatf(
-            "job %0d sat_count %0d expected %0d", j.id, result.sat_count, j.sat));
-      check((j.num_passes % 2 == 1) ? result.buffer != j.buffer : result.buffer == j.buffer,
-            $sformatf(
-            "job %0d result buffer %0d after %0d passes from buffer %0d",
-            j.id,
-            result.buffer,
-            j.num_passes,
-            j.buffer
-            ));
+      result_check(result.job == j.job && result.plan == j.plan, $sformatf(
+                   "job %0d descriptor and plan carried through", j.id));
+      result_check(result.exponent == ExpWidth'(j.exponent), $sformatf(
+                   "job %0d exponent %0d expected %0d", j.id, result.exponent, j.exponent));
+      result_check(result.range == range_of(j), $sformatf(
+                   "job %0d range %p expected %p", j.id, result.range, range_of(j)));
+      result_check(result.sat_count == SatWidth'(j.sat), $sformatf(
+                   "job %0d sat_count %0d expected %0d", j.id, result.sat_count, j.sat));
+      result_check((j.num_passes % 2 == 1) ? result.buffer != j.buffer : result.buffer == j.buffer,
+                   $sformatf(
+                   "job %0d result buffer %0d after %0d passes from buffer %0d",
+                   j.id,
+                   result.buffer,
+                   j.num_passes,
+                   j.buffer
+                   ));
 
       // read the result back in storage order
       issued = 0;
@@ -869,14 +897,14 @@ module tb_compute;
         end
       end
       drain_read <= '0;
-      check(wrong == 0, $sformatf(
-            "job %0d (N = %0d, mode %s, pattern %s) words, %0d wrong",
-            j.id,
-            j.n,
-            j.mode.name(),
-            j.pattern.name(),
-            wrong
-            ));
+      result_check(wrong == 0, $sformatf(
+                   "job %0d (N = %0d, mode %s, pattern %s) words, %0d wrong",
+                   j.id,
+                   j.n,
+                   j.mode.name(),
+                   j.pattern.name(),
+                   wrong
+                   ));
 
       drain_release_valid  <= 1'b1;
       drain_release_buffer <= result.buffer;
@@ -1131,6 +1159,10 @@ module tb_compute;
     cycle = 0;
     passed = 0;
     failed = 0;
+    jobs_compared = 0;
+    result_checks = 0;
+    model_checks = 0;
+    model_failed = 0;
     id = 0;
     reset_agents();
     fork
@@ -1148,7 +1180,7 @@ module tb_compute;
         end
       end
     end
-    check(sizes.size() == 59, $sformatf("%0d legal sizes", sizes.size()));
+    model_check(sizes.size() == 59, $sformatf("%0d legal sizes", sizes.size()));
 
     // every power of two back to back, up then down
     jobs.delete();
@@ -1186,7 +1218,7 @@ module tb_compute;
         sqnr = model_sqnr(j);
         $display("model: %.1f dB against a double-precision DFT at N = %0d, inverse %0d", sqnr,
                  j.n, k);
-        check(sqnr >= 76.0, "model accuracy");
+        model_check(sqnr >= 76.0, $sformatf("%.1f dB at N = %0d", sqnr, j.n));
       end
     end
     for (int i = 0; i < 6; i++) begin
@@ -1198,7 +1230,7 @@ module tb_compute;
         sqnr = model_sqnr(j);
         $display("model: %.1f dB against a double-precision DFT at N = %0d, inverse %0d", sqnr,
                  j.n, k);
-        check(sqnr >= 72.0, "model accuracy");
+        model_check(sqnr >= 72.0, $sformatf("%.1f dB at N = %0d", sqnr, j.n));
       end
     end
 
@@ -1259,7 +1291,11 @@ module tb_compute;
              ButterflyLatency, turnaround_min, turnaround_max);
     $display("%0d of %0d job boundaries qualified for the gap check", boundaries_checked,
              boundaries);
-    $display("%0d passed, %0d failed", passed, failed);
+    $display(
+        "compute: %0d jobs compared (%0d planned), %0d result checks (%0d planned), %0d design checks (%0d planned), %0d model checks (%0d planned)",
+        jobs_compared, JobsPlanned, result_checks, ResultChecksPlanned, passed + failed,
+        DesignChecksPlanned, model_checks, ModelChecksPlanned);
+    $display("%0d passed, %0d failed", passed, failed + model_failed);
     $finish;
   end
 

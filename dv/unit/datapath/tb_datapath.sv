@@ -14,6 +14,11 @@ module tb_datapath;
   localparam int unsigned NumRadices = 5;
   localparam real Pi = 3.14159265358979323846;
 
+  // planned counts, less the groups in flight at the reset and the two driven around it
+  localparam int unsigned ButterflyGroupsPlanned = ButterflyGroups - ButterflyLatency - 2;
+  localparam int unsigned TwiddleValuesPlanned = 4096 * NumTwiddlePorts + 729 * 2 + 125 * 4;
+  localparam int unsigned BfpPassesPlanned = 2001;
+
   typedef logic [31:0] side_t;
 
   typedef struct {
@@ -501,6 +506,8 @@ module tb_datapath;
 
   expected_t expected_queue[$];
   int unsigned butterfly_groups_checked = 0;
+  int unsigned twiddle_values_checked = 0;
+  int unsigned bfp_passes_checked = 0;
   int unsigned sat_groups = 0;
   int unsigned radix_seen[NumRadices];
   int unsigned clean_seen[NumRadices];
@@ -923,6 +930,7 @@ module tb_datapath;
                 expected.im
                 ));
           checked[table_index]++;
+          twiddle_values_checked++;
         end
       end
       index_history[1] = index_history[0];
@@ -1071,6 +1079,7 @@ module tb_datapath;
     bfp_valid = 1'b0;
     bfp_last  = 1'b0;
     check(passes > 2000, $sformatf("bfp passes %0d", passes));
+    bfp_passes_checked = passes;
     $display("bfp: %0d passes checked", passes);
   endtask
 
@@ -1092,16 +1101,14 @@ module tb_datapath;
     run_bfp();
     run_butterfly();
 
-    if (failed != 0) begin
-      $display("%0d passed, %0d failed", passed, failed);
-      $fatal(1, "datapath test failed");
-    end
+    // the summary is printed here only, so a finish from anywhere else leaves none
+    $display(
+        "datapath: %0d butterfly groups checked (%0d planned), %0d twiddle values checked (%0d planned), %0d bfp passes checked (%0d planned)",
+        butterfly_groups_checked, ButterflyGroupsPlanned, twiddle_values_checked,
+        TwiddleValuesPlanned, bfp_passes_checked, BfpPassesPlanned);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "datapath test failed");
     $finish;
-  end
-
-  // the summary follows the simulator's own finish message, so it is the last line
-  final begin
-    if (failed == 0) $display("%0d passed, %0d failed", passed, failed);
   end
 
 endmodule

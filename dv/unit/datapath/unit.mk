@@ -3,6 +3,9 @@ DATAPATH_BIN := $(DATAPATH_BUILD)/Vtb_datapath
 DATAPATH_RTL := $(shell cat dv/unit/datapath/datapath.f)
 DATAPATH_SOURCES := $(DATAPATH_RTL) dv/unit/datapath/tb_datapath.sv
 
+# the count line of the testbench and the items that must reach their plan
+DATAPATH_ITEMS := butterfly groups checked,twiddle values checked,bfp passes checked
+
 UNIT_TESTS += test-datapath
 
 .PHONY: build-datapath test-datapath
@@ -15,5 +18,7 @@ $(DATAPATH_BIN): $(DATAPATH_SOURCES) $(COV_STAMP)
 build-datapath: $(DATAPATH_BIN)
 
 test-datapath: build-datapath
-	set -o pipefail; $(DATAPATH_BIN) +verilator+quiet $(call cov_file,datapath) | tee $(DATAPATH_BUILD)/test.log
-	@tail -n 1 $(DATAPATH_BUILD)/test.log | grep -Eq '^[1-9][0-9]* passed, 0 failed$$'
+	$(DATAPATH_BIN) +verilator+quiet $(call cov_file,datapath) > $(DATAPATH_BUILD)/test.log 2>&1; \
+		status=$$?; cat $(DATAPATH_BUILD)/test.log; \
+		awk -v name=datapath -v items='$(DATAPATH_ITEMS)' -f dv/unit/result.awk $(DATAPATH_BUILD)/test.log && \
+		test $$status -eq 0
