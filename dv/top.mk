@@ -68,6 +68,7 @@ TOP_CASES := \
 	cring_ahead:174 \
 	read_update:175 \
 	reg_lanes:176 \
+	driver_indices:181 \
 	regs:112 \
 	perf:113 \
 	file:114

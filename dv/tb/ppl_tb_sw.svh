@@ -20,6 +20,10 @@ class ppl_tb_sw;
   bit [15:0] consumed;
   bit [15:0] cons_written;
 
+  // full counts behind prod and consumed, which wrap at 65,536
+  int unsigned descriptors_posted;
+  int unsigned records_consumed;
+
   ppl_tb_find_e find = FindByPhase;
   int unsigned consume_gap = 0;
   int unsigned cons_batch = 1;
@@ -114,6 +118,8 @@ class ppl_tb_sw;
     dring_cons = 0;
     consumed = 0;
     cons_written = 0;
+    descriptors_posted = 0;
+    records_consumed = 0;
   endtask
 
   task expect_reg(logic [LiteAddrWidth-1:0] addr, logic [31:0] expected);
@@ -141,22 +147,40 @@ class ppl_tb_sw;
     return prod - kicked;
   endfunction
 
+  function bit dring_full();
+    return 16'(prod - dring_cons) >= 16'(ring_size());
+  endfunction
+
+  // A test that sets prod or consumed by hand, as after a resize of one ring, starts
+  // the matching full count again from that index.
+  function void follow_indices();
+    if (16'(descriptors_posted) != prod) descriptors_posted = prod;
+    if (16'(records_consumed) != consumed) records_consumed = consumed;
+  endfunction
+
   task post(ppl_tb_job job);
     longint unsigned slot_addr;
-    for (int unsigned polls = 0; 16'(prod - dring_cons) >= 16'(ring_size()); polls++) begin
+
+    // Read DRING_CONS before any doorbell, because collecting records never refreshes it
+    // and a stale copy would kick descriptors that the test is still holding back.
+    if (dring_full()) read_dring_cons();
+    for (int unsigned polls = 0; dring_full(); polls++) begin
       if (posted_unkicked() != 0) kick();
-      read_dring_cons();
       if (polls * 8 > wait_limit) begin
         ppl_tb_log::error("descriptor ring never drained");
         return;
       end
-      if (16'(prod - dring_cons) >= 16'(ring_size())) cycles(8);
+      cycles(8);
+      read_dring_cons();
     end
+
+    follow_indices();
     job.index = prod;
     slot_addr = dring_base + 32 * longint'(prod % ring_size());
     for (int w = 0; w < 8; w++) mem.write_word(slot_addr + 4 * w, job.desc[32*w+:32]);
     sb.add(job);
     prod++;
+    descriptors_posted++;
   endtask
 
   task kick();
@@ -199,7 +223,8 @@ class ppl_tb_sw;
 
   task consume(bit failed);
     bit [127:0] bits = slot_bits(consumed);
-    sb.check_record(consumed, failed, bits);
+    follow_indices();
+    sb.check_record(records_consumed, failed, bits);
     if (failed) begin
       // mark the slot with this lap's phase, or it looks filled two laps on
       bits[0] = expected_phase(consumed);
@@ -209,6 +234,7 @@ class ppl_tb_sw;
       records_good++;
     end
     consumed++;
+    records_consumed++;
     if (consume_gap > 0) cycles(consume_gap);
     if (16'(consumed - cons_written) >= 16'(cons_batch)) free_records();
   endtask
@@ -230,8 +256,8 @@ class ppl_tb_sw;
     // returns, by at most the records whose writes are in flight.
     if ($signed(16'(producer - consumed)) < 0) begin
       if (16'(consumed - producer) > 16'(ppl_pkg::DefaultCfg.max_writes))
-        ppl_tb_log::error($sformatf("CRING_PROD %0d lags %0d records found by phase", producer,
-                                    consumed));
+        ppl_tb_log::error($sformatf(
+                          "CRING_PROD %0d lags %0d records found by phase", producer, consumed));
       return;
     end
     if (16'(producer - consumed) > pending()) begin
@@ -281,9 +307,9 @@ class ppl_tb_sw;
     if (batch == 0) batch = jobs.size();
     while (next < jobs.size() || pending() != 0) begin
       int unsigned handled;
-      if (next < jobs.size() && 16'(prod - dring_cons) < 16'(ring_size())) begin
+      if (next < jobs.size() && !dring_full()) begin
         for (int unsigned k = 0; k < batch && next < jobs.size(); k++) begin
-          if (16'(prod - dring_cons) >= 16'(ring_size()) && k > 0) break;
+          if (dring_full() && k > 0) break;
           post(jobs[next]);
           next++;
         end
@@ -300,7 +326,12 @@ class ppl_tb_sw;
       end
       if (quiet > wait_limit) begin
         ppl_tb_log::error($sformatf(
-                          "no record for %0d cycles with %0d jobs pending", quiet, pending()));
+                          "no record for %0d cycles with %0d jobs pending, %0d of %0d records in",
+                          quiet,
+                          pending(),
+                          records_consumed,
+                          descriptors_posted
+                          ));
         return;
       end
     end

@@ -36,6 +36,7 @@ package ppl_tests_pkg;
   `include "ppl_test_cring_ahead.svh"
   `include "ppl_test_read_update.svh"
   `include "ppl_test_reg_lanes.svh"
+  `include "ppl_test_driver_indices.svh"
 
   function automatic ppl_tb_test create(string name, ppl_tb_env env);
     ppl_test_fft_sizes fft_sizes;
@@ -72,6 +73,7 @@ package ppl_tests_pkg;
     ppl_test_read_update read_update;
     ppl_test_reg_lanes reg_lanes;
     ppl_test_overlap_inputs overlap_inputs;
+    ppl_test_driver_indices driver_indices;
     case (name)
       "fft_sizes": begin
         fft_sizes = new(env);
@@ -208,6 +210,10 @@ package ppl_tests_pkg;
       "reg_lanes": begin
         reg_lanes = new(env);
         return reg_lanes;
+      end
+      "driver_indices": begin
+        driver_indices = new(env);
+        return driver_indices;
       end
       default: return null;
     endcase
