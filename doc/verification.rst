@@ -149,6 +149,9 @@ Tests
    * - ``reg_lanes``
      - top
      - ``DRING_SIZE`` and ``CRING_SIZE`` writes without byte 0, W1C writes without byte 0, and one-byte writes of ``DRING_PROD`` and ``CRING_CONS`` that leave the other bytes and act on the doorbell and the ring
+   * - ``driver_indices``
+     - top
+     - descriptors posted after a collection with no jobs, which must leave ``DRING_PROD`` alone until the test's doorbell, and 65,600 descriptors through the software model with every record checked under its own number past 65,535
    * - ``sat_count``
      - top
      - ``SAT_COUNT`` of unscaled jobs of 3,000 to 4,096 points against the model, back to back and with an output B error
