@@ -149,6 +149,7 @@ A global placement of the whole top was not run. It is not needed for the unit-b
 - `make gls` has not been run on the current RTL. The last netlist (commit 807b817) predates the kernel's port registers, and the synthesis that a new run needs (48 minutes) did not fit beside the buffer pool's layout, which needed the whole machine. The gate-level job test now adds to its six good dynamic jobs a job ended by an R error, a rejected descriptor, and a reset in mid-traffic followed by register set-up and a job. This test has run only on the RTL (`make gls-rtl`, both tests pass) and on no netlist. On the RTL the job test grew from 1,242 to 1,966 cycles, so the Icarus compile and both runs, 6 minutes 38 seconds in 5.3 GB before, are expected to take about 9 to 11 minutes. Fixed and unscaled modes are still not driven at gate level. The Verilator route with Liberty cells was dropped after the flat 190 MB netlist passed 10.8 GB in Verilator.
 - Of the deliberate test bugs in `dv/mutants/mutants.tsv`, two rows are waived (m10 and m29), each with its reason in the table, and 9 are proved equivalent instead of being caught by a test (m15, m23, m26, m32, m34, m44, m54, m58, m61). m47 and m59 add only out-of-range reads, which Verilator folds to zero, and m41 and m42 add only out-of-range writes, which Verilator drops while Yosys turns them into writes of an unknown value to element 0. These four are caught by the bounded proofs of `formal-data`, which leave every unknown value free, and not by a simulation. m41 and m42 were proved equivalent until the Winograd kernels took registered terms, after which eqy no longer could.
 - The top-level scoreboard gives each output burst to the job whose next burst it is, and orders jobs only where their outputs share a sample word. Two active jobs whose output spans interleave without a shared word (two stride-3 outputs offset by one word, say) and whose next bursts coincide are reported as an ambiguous burst, because the specification fixes no order between them. No test places such jobs. Load bursts are given to jobs by each job's next expected burst, and where jobs with identical remaining loads could take a burst, the earliest takes it. An engine that loaded the later of two such jobs first and met an R error in that burst would fail the record check falsely. The scoreboard keeps at most 32 readings of shared load bursts (6 were the most seen), and an overflow can only fail a test.
-- Since the kernel took registered terms, the eighth-turn rotation (`ppl_butterfly_rotate`) and stage 5 of the radix-5 kernel each add the result of another add or subtract in one stage (x + y of v = first - second, and A = a_1 + a_2). Yosys folds each into one carry-save sum, and the kernel placed at +236.4 ps with them, but they depart from one add per stage. They have not been through a routed layout.
+- Since the kernel took registered terms, the eighth-turn rotation (`ppl_butterfly_rotate`) and stage 5 of the radix-5 kernel each add the result of another add or subtract in one stage (x + y of v = first - second, and A = a_1 + a_2). Yosys folds each into one carry-save sum, and the kernel placed at +236.4 ps with them, but they depart from one add per stage. A restructure that spreads each constant product over the sum keeps one add per stage at the same latency. It matched the present modules over 2,000,000 random cycles and in `make test-datapath`, and the rotation was also proved equivalent with z3 (the radix-5 proof timed out). It was not adopted, because it deepens the first multiplier stage from 51 to 74 gate levels in a generic Yosys mapping, deeper than the complex multiplier.
+- A review of the RTL against the design rules found departures that are not fixed. Registers that hold control state have no reset in `ppl_addr_gen` (the pass configuration and its counters), `ppl_job_queue` (the fetch sizing registers), `ppl_dma_split` (the remaining length, word address and stride, which `last_o` reads), `ppl_drain_index` (the last-beat flag and the context registers) and `ppl_load_map` (the per-context set-up and steps). Control adds of three or four operands sit in one stage in `ppl_bank_map`, `ppl_addr_gen`, `ppl_job_queue`, `ppl_job_queue_check` and `ppl_load_map`, and `ppl_dma_write` multiplies by a signal (the split step) in one stage. Some field widths in `ppl_pkg` and `ppl_drain_index` are bare numbers, a few `if` and `for` statements keep their body on the same line, and `ppl_load_map` and the butterfly kernels have no concurrent assertions. The units involved closed timing in their layouts, and the gate-level reset test found every control output known after reset. The RTL was not changed, so that the laid-out units and the synthesized netlist remain one version of it.
 - A `DRING_PROD` written back below a value it held one or two cycles earlier lets the queue fetch past the new value. The specification requires software to only advance `DRING_PROD`, and the queue's assertion `a_no_fetch_past_prod` stops a simulation that breaks that rule. Holding fetch decisions for two cycles after every doorbell write would remove the case, at the cost of delaying fetches while doorbells come every two cycles, and was not done.
 
