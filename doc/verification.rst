@@ -15,7 +15,7 @@ Stimulus is constrained-random. A job is a ``ppl_tb_job_item`` with ``rand`` siz
 Tests
 -----
 
-``make test`` runs every unit testbench, the reference model's self-check, every top-level case of ``TOP_CASES`` in ``dv/top.mk`` and the accuracy run. A test passes when its log ends in ``<n> passed, 0 failed`` with n above zero or ``<name>: PASS``, and a run that stops without that line fails. The address, buffer, datapath, compute and DMA testbenches also print a count line such as ``dma: 3195 transfers closed (3195 planned), ...``, whose plans are fixed before the run, and ``dv/unit/result.awk`` fails the test when the line is missing, a count falls short of its plan or the summary does not follow it. The front-end and parts testbenches have no count plans. The ``perf`` case also needs the line ``perf budget: 0 violations``.
+``make test`` runs every unit testbench, the reference model's self-check, every top-level case of ``TOP_CASES`` in ``dv/top.mk`` and the accuracy run. A test passes when its log ends in ``<n> passed, 0 failed`` with n above zero or ``<name>: PASS``, and a run that stops without that line fails. The address, buffer, datapath, compute and DMA testbenches also print a count line such as ``dma: 3195 transfers closed (3195 planned), ...``, whose plans are fixed before the run (the DMA's burst, beat and response plans are summed over the shapes of the transfers that finished, so a transfer cut by an error plans only up to its error beat, and the number of transfers itself is fixed), and ``dv/unit/result.awk`` fails the test when the line is missing, a count falls short of its plan or the summary does not follow it. The front-end and parts testbenches have no count plans. The ``perf`` case also needs the line ``perf budget: 0 violations``.
 
 .. list-table::
    :header-rows: 1
