@@ -136,7 +136,7 @@ Tests
      - 65,579 descriptors, mostly rejected, with legal jobs on both sides of index 65,536, the index registers read as wrapped 16-bit counts, ``DESC_INDEX`` and ``PHASE`` across the wrap, a completion ring held full across it, and ``FIRST_INDEX`` of a record error after it
    * - ``fetch_limit``
      - top
-     - a full completion ring holding a fenced job, with ``DRING_CONS`` at most eight descriptors past it and equal to the descriptors returned on the bus
+     - a full completion ring holding a fenced job, with ``DRING_CONS`` eight descriptors past the last job whose load has started, or nine when the fenced job has entered the load stage with its AR held, the queue of eight seen full, and ``DRING_CONS`` equal to the descriptors returned on the bus
    * - ``reset_cut``
      - top
      - reset cutting a register write with AW, W or both taken or its B presented (one ``SLVERR``), every register back at its reset value and the next write stored, and reset from three cycles before to three after a failed record write, with ``ERR_STATUS``, ``ERR_COUNT`` and ``IRQ_STATUS`` at zero after it

@@ -14,9 +14,9 @@ class ppl_test_fetch_limit extends ppl_tb_test;
   endfunction
 
   // A two-slot completion ring left full holds the record of job 2, and a fenced job behind
-  // it cannot start its load. Every job after the fenced one then waits in the descriptor
-  // queue, so DRING_CONS may pass the fenced job by at most eight descriptors, plus any
-  // later job seen loading.
+  // it presents no AR. Only jobs that have entered the load stage leave the eight fetched
+  // descriptors the engine keeps, and the fenced job can enter it with its AR held, so
+  // DRING_CONS is the jobs seen loading plus eight, or plus nine with the fenced job inside.
   task round(int unsigned dring_log2, int unsigned count, int unsigned fence_at);
     ppl_tb_job jobs[$];
     ppl_tb_job none[$];
@@ -44,8 +44,8 @@ class ppl_test_fetch_limit extends ppl_tb_test;
     env.sw.expect_reg(RegCringProd, 2);
     env.sw.read_reg(RegDringCons, value);
     fetched = value[15:0];
-    for (int unsigned k = fence_at + 1; k < count; k++) if (jobs[k].load_started) loading++;
-    limit = fence_at + 1 + QueueLimit + loading;
+    for (int unsigned k = 0; k < count; k++) if (jobs[k].load_started) loading++;
+    limit = loading + 1 + QueueLimit;
 
     fail_if(jobs[fence_at].load_started, $sformatf(
             "%s: load started before the record of job %0d", jobs[fence_at].describe(), fence_at - 1
@@ -55,8 +55,14 @@ class ppl_test_fetch_limit extends ppl_tb_test;
     fail_if(fetched != env.sb.fetched_count, $sformatf(
             "DRING_CONS %0d with %0d descriptors returned on the bus", fetched, env.sb.fetched_count
             ));
+    fail_if(fetched < loading + QueueLimit && fetched < count, $sformatf(
+            "DRING_CONS %0d with %0d jobs loaded and %0d descriptors posted, the queue of eight never filled",
+            fetched,
+            loading,
+            count
+            ));
     fail_if(fetched > limit, $sformatf(
-            "DRING_CONS %0d with job %0d held by its fence and %0d later jobs loading, at most %0d allowed",
+            "DRING_CONS %0d with job %0d held by its fence and %0d jobs loaded, at most %0d allowed",
             fetched,
             fence_at,
             loading,
@@ -65,7 +71,7 @@ class ppl_test_fetch_limit extends ppl_tb_test;
     if (fetched > fence_at + 1 && fetched - fence_at - 1 > most_ahead)
       most_ahead = fetched - fence_at - 1;
     $display(
-        "fetch_limit: ring of %0d, %0d descriptors posted, fence at %0d, DRING_CONS %0d, %0d later jobs loading",
+        "fetch_limit: ring of %0d, %0d descriptors posted, fence at %0d, DRING_CONS %0d, %0d jobs loaded",
         1 << dring_log2, count, fence_at, fetched, loading);
 
     // the ring frees and every job completes

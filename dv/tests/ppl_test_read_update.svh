@@ -7,7 +7,9 @@ class ppl_test_read_update extends ppl_tb_test;
   bit calibrated;
   int unsigned at_update[2];
   int unsigned after_update[2];
-  int unsigned counters_early;
+  // counter updates as the last read accept that returns the old value
+  longint unsigned update_latency[string];
+  int unsigned counter_at_update[string];
 
   function new(ppl_tb_env env);
     super.new("read_update", env);
@@ -52,29 +54,21 @@ class ppl_test_read_update extends ppl_tb_test;
     fail_if(!txn.done || txn.resp != RespOkay, $sformatf("read of 0x%03h failed", txn.addr));
   endtask
 
-  // A read aimed near the cycle in which a record response sets IRQ_STATUS, and the read
-  // right after it. With the interrupt enabled, irq_o rises in the first cycle that holds
-  // the new value, so a read accepted up to that edge returns the old value and any later
-  // read the new one. CRING_PROD and ERR_COUNT count the same response, and a read accepted
-  // after the edge must include it.
-  task trial(bit error, logic [LiteAddrWidth-1:0] addr, int offset);
-    ppl_tb_job job = env.gen.rejected("mode");
-    ppl_tb_lite_txn first;
-    ppl_tb_lite_txn next;
-    longint unsigned due;
-    longint unsigned rise = 0;
-    longint unsigned started;
-    logic [31:0] old_value;
-    logic [31:0] new_value;
-    string field = error ? "ERR" : "CPL";
+  function string counter_key(logic [LiteAddrWidth-1:0] addr, bit error);
+    return $sformatf("0x%03h %s", addr, error ? "ERR" : "CPL");
+  endfunction
 
+  // job whose record response is due at a known cycle
+  task start_job(bit error, logic [LiteAddrWidth-1:0] addr, output ppl_tb_job job,
+                 output logic [31:0] old_value, output logic [31:0] new_value,
+                 output longint unsigned due);
+    job = env.gen.rejected("mode");
     env.lite.write_ok(RegIrqStatus, 3);
     env.sw.read_reg(addr, old_value);
     case (addr)
       RegIrqStatus: new_value = error ? 32'h3 : 32'h1;
       default: new_value = old_value + 1;
     endcase
-    started = env.vif.cycle;
     env.sw.post(job);
     if (error) begin
       ppl_tb_fault fault = env.fault_on(null);
@@ -88,10 +82,98 @@ class ppl_test_read_update extends ppl_tb_test;
     end
     env.sw.kick();
     record_due(job, due);
+  endtask
+
+  // Back-to-back reads from a shifted start until the counter update is pinned to one cycle.
+  task calibrate_counter(bit error, logic [LiteAddrWidth-1:0] addr);
+    string  key = counter_key(addr, error);
+    longint low = -1000;
+    longint high = 1000;
+    for (int unsigned phase = 0; phase < 8 && low != high; phase++) begin
+      ppl_tb_job job;
+      ppl_tb_lite_txn reads[$];
+      logic [31:0] old_value;
+      logic [31:0] new_value;
+      longint unsigned due;
+      bit seen_new = 0;
+
+      start_job(error, addr, job, old_value, new_value, due);
+      if (due == 0) return;
+      while (env.vif.cycle < due - 8 + phase) @(negedge env.vif.clk);
+      for (int unsigned k = 0; k < 40; k++) begin
+        ppl_tb_lite_txn txn = new();
+        txn.addr  = addr;
+        txn.eager = 1;
+        reads.push_back(txn);
+        env.lite.post(txn);
+      end
+      for (int unsigned polls = 0; polls < 2000 && !reads[$].done; polls++) env.cycles(1);
+      foreach (reads[k]) begin
+        longint accept = longint'(reads[k].accept_cycle) - longint'(due);
+        if (!reads[k].done || reads[k].resp != RespOkay) begin
+          ppl_tb_log::error($sformatf("%s: poll %0d failed", key, k));
+        end else if (reads[k].rdata == old_value) begin
+          fail_if(seen_new, $sformatf("%s: read 0x%0h again after 0x%0h", key, old_value, new_value
+                  ));
+          if (accept > low) low = accept;
+        end else if (reads[k].rdata == new_value) begin
+          seen_new = 1;
+          if (accept - 1 < high) high = accept - 1;
+        end else begin
+          ppl_tb_log::error(
+              $sformatf(
+              "%s: read 0x%0h, expected 0x%0h or 0x%0h", key, reads[k].rdata, old_value, new_value
+              ));
+        end
+      end
+      for (int unsigned polls = 0; polls < 2000 && !job.record_acked; polls++) env.cycles(1);
+      env.cycles(8);
+      collect();
+    end
+    if (low != high || low < 0) begin
+      ppl_tb_log::error($sformatf(
+                        "%s: update found only between %0d and %0d cycles after the record response",
+                        key,
+                        low,
+                        high
+                        ));
+      return;
+    end
+    update_latency[key] = high;
+    counter_at_update[key] = 0;
+    $display("read_update: register %s updates %0d cycles after the record response is due", key,
+             high);
+  endtask
+
+  // A read aimed near the cycle in which a record response sets IRQ_STATUS, and the read
+  // right after it. With the interrupt enabled, irq_o rises in the first cycle that holds
+  // the new value, so a read accepted up to that edge returns the old value and any later
+  // read the new one. CRING_PROD and ERR_COUNT count the same response, and a read accepted
+  // up to their own calibrated update cycle must return the old count.
+  task trial(bit error, logic [LiteAddrWidth-1:0] addr, int offset);
+    ppl_tb_job job;
+    ppl_tb_lite_txn first;
+    ppl_tb_lite_txn next;
+    longint unsigned due;
+    longint unsigned rise = 0;
+    longint unsigned started;
+    longint unsigned update = 0;
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    string field = error ? "ERR" : "CPL";
+    string key = counter_key(addr, error);
+
+    started = env.vif.cycle;
+    start_job(error, addr, job, old_value, new_value, due);
     if (due == 0) return;
+    if (addr != RegIrqStatus) begin
+      if (!update_latency.exists(key)) return;
+      update = due + update_latency[key];
+    end
 
     if (calibrated) begin
-      read_at(due + latency + longint'(offset), addr, first);
+      read_at(addr == RegIrqStatus ? due + latency + longint'(offset) : update + longint'(offset),
+              addr, first);
       finish_read(first);
       next = new();
       next.addr = addr;
@@ -128,22 +210,15 @@ class ppl_test_read_update extends ppl_tb_test;
               rise
               ));
     end else begin
-      if (first.accept_cycle <= rise && first.rdata == new_value) counters_early++;
-      fail_if(first.accept_cycle > rise && first.rdata != new_value, $sformatf(
-              "register 0x%03h read accepted in cycle %0d returned 0x%0h, expected 0x%0h after IRQ_STATUS.%s was set at the edge of cycle %0d",
-              addr,
+      if (first.accept_cycle == update) counter_at_update[key]++;
+      fail_if(first.rdata != ((first.accept_cycle > update) ? new_value : old_value), $sformatf(
+              "register %s read accepted in cycle %0d returned 0x%0h, old 0x%0h, new 0x%0h, updated in cycle %0d",
+              key,
               first.accept_cycle,
               first.rdata,
-              new_value,
-              field,
-              rise
-              ));
-      fail_if(first.rdata != old_value && first.rdata != new_value, $sformatf(
-              "register 0x%03h read returned 0x%0h, expected 0x%0h or 0x%0h",
-              addr,
-              first.rdata,
               old_value,
-              new_value
+              new_value,
+              update
               ));
     end
     fail_if(next.rdata != new_value, $sformatf(
@@ -173,6 +248,9 @@ class ppl_test_read_update extends ppl_tb_test;
     env.sw.cons_batch = 1;
     trial(0, RegIrqStatus, 0);
     collect();
+    calibrate_counter(0, RegCringProd);
+    calibrate_counter(1, RegCringProd);
+    calibrate_counter(1, RegErrCount);
     foreach (regs[r]) begin
       for (int offset = -MaxOffset; offset <= MaxOffset; offset++) begin
         for (int error = 0; error < 2; error++) begin
@@ -185,8 +263,15 @@ class ppl_test_read_update extends ppl_tb_test;
     env.mem.b_delay_min = 0;
     env.mem.b_delay_max = 0;
     $display(
-        "read_update: IRQ_STATUS reads at the update edge %0d CPL and %0d ERR, one cycle later %0d and %0d, counters read new at the edge %0d times",
-        at_update[0], at_update[1], after_update[0], after_update[1], counters_early);
+        "read_update: IRQ_STATUS reads at the update edge %0d CPL and %0d ERR, one cycle later %0d and %0d",
+        at_update[0], at_update[1], after_update[0], after_update[1]);
+    foreach (counter_at_update[key]) begin
+      $display("read_update: register %s read in its update cycle %0d times", key,
+               counter_at_update[key]);
+      fail_if(counter_at_update[key] == 0, $sformatf(
+              "register %s never read in the cycle of its update", key));
+    end
+    fail_if(counter_at_update.size() != 3, "counter update cycles not calibrated");
     foreach (at_update[e])
       fail_if(
           at_update[e] == 0 || after_update[e] == 0, $sformatf(

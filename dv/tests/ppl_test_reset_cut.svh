@@ -30,6 +30,7 @@ class ppl_test_reset_cut extends ppl_tb_test;
   int unsigned records_pending;
 
   bit b_seen;
+  logic [1:0] b_resp;
 
   function new(ppl_tb_env env);
     super.new("reset_cut", env);
@@ -38,7 +39,10 @@ class ppl_test_reset_cut extends ppl_tb_test;
   task watch_b();
     forever begin
       @(negedge env.vif.clk);
-      if (env.vif.rst_n && env.vif.lite_rsp.b_valid) b_seen = 1;
+      if (env.vif.rst_n && env.vif.lite_rsp.b_valid && !b_seen) begin
+        b_seen = 1;
+        b_resp = env.vif.lite_rsp.b_resp;
+      end
     end
   endtask
 
@@ -113,7 +117,14 @@ class ppl_test_reset_cut extends ppl_tb_test;
     else if (txn.w_sent) stage = CutData;
     else stage = CutAddress;
     stages_seen[stage]++;
-    if (stage == CutResponse && addr == 12'h024) error_responses_cut++;
+    if (stage == CutResponse) begin
+      logic [1:0] expected = addr == 12'h024 ? RespSlvErr : RespOkay;
+      fail_if(
+          b_resp !== expected, $sformatf(
+          "write of 0x%03h cut with B presented answered %0d, expected %0d", addr, b_resp, expected
+          ));
+      if (b_resp === RespSlvErr) error_responses_cut++;
+    end
 
     check_reset_values($sformatf("after a write of 0x%03h cut %s", addr, stage_names[stage]));
     env.lite.write(next_addr, next_data, resp);

@@ -187,6 +187,15 @@ class ppl_test_ring_indices extends ppl_tb_test;
     if (fetched)
       stops_fetched[int'(gap)] = stops_fetched.exists(int'(gap)) ? stops_fetched[int'(gap)] + 1 : 1;
     env.sw.read_reg(RegDringCons, consumed);
+
+    // The new DRING_PROD is used from two cycles after its B and no fetch is decided from
+    // the B of the ENABLE clear on, so a gap under three leaves no cycle to fetch in.
+    fail_if(gap < 3 && fetched, $sformatf(
+            "descriptors %0d to %0d fetched with ENABLE cleared %0d cycles after the doorbell",
+            first,
+            env.sw.prod - 1,
+            gap
+            ));
     fail_if(gap == 3 && (!fetched || 16'(consumed[15:0] - first) < to_end), $sformatf(
             "DRING_CONS %0d with ENABLE cleared 3 cycles after the doorbell for descriptors %0d to %0d",
             consumed[15:0],

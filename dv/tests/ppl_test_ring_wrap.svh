@@ -58,8 +58,7 @@ class ppl_test_ring_wrap extends ppl_tb_test;
     env.lite.write_ok(RegCringCons, 32'(16'(found)));
   endtask
 
-  // Records behind CRING_PROD, numbered without the wrap. The environment's own collector
-  // numbers records by the 16-bit CRING_CONS and cannot pass 65,536 records.
+  // records behind CRING_PROD, numbered without the wrap
   task collect(output int unsigned handled);
     logic [31:0] value;
     bit   [15:0] producer;

@@ -11,8 +11,14 @@ class ppl_test_status_race extends ppl_tb_test;
   longint unsigned set_latency;
   longint unsigned clear_latency;
 
+  // ERR_STATUS update cycles, as the last read accept that returns the old value
+  longint unsigned err_set_latency;
+  longint unsigned err_clear_latency;
+  longint unsigned err_post_latency;
+
   int unsigned failures;
   int unsigned met[2];
+  int unsigned err_met;
   int unsigned kept;
   int unsigned cleared;
 
@@ -241,45 +247,156 @@ class ppl_test_status_race extends ppl_tb_test;
     quiet_irq();
   endtask
 
-  // A clear of CPL_WRITE_ERR near a new failure leaves the bit set with the new index, or
-  // clear with the index that was latched before, whichever cycle the two meet in.
+  // back-to-back reads of one register
+  function void post_reads(logic [LiteAddrWidth-1:0] addr, int unsigned count,
+                           ref ppl_tb_lite_txn reads[$]);
+    reads.delete();
+    for (int unsigned k = 0; k < count; k++) begin
+      ppl_tb_lite_txn txn = new();
+      txn.addr  = addr;
+      txn.eager = 1;
+      reads.push_back(txn);
+      env.lite.post(txn);
+    end
+  endfunction
+
+  // Narrow the update cycle to low..high from reads that saw the old or the new value.
+  // A read accepted in the update cycle still returns the old value.
+  task bracket(ref ppl_tb_lite_txn reads[$], input logic [31:0] old_value,
+               input logic [31:0] new_value, input longint unsigned origin, input string what,
+               ref longint low, ref longint high);
+    bit seen_new = 0;
+    for (int unsigned polls = 0; polls < 2000 && !reads[$].done; polls++) env.cycles(1);
+    foreach (reads[k]) begin
+      longint accept = longint'(reads[k].accept_cycle) - longint'(origin);
+      if (!reads[k].done || reads[k].resp != RespOkay) begin
+        ppl_tb_log::error($sformatf("%s: ERR_STATUS poll %0d failed", what, k));
+      end else if (reads[k].rdata == old_value) begin
+        fail_if(seen_new, $sformatf(
+                "%s: ERR_STATUS read 0x%08h again after 0x%08h", what, old_value, new_value));
+        if (accept > low) low = accept;
+      end else if (reads[k].rdata == new_value) begin
+        seen_new = 1;
+        if (accept - 1 < high) high = accept - 1;
+      end else begin
+        ppl_tb_log::error($sformatf(
+                          "%s: ERR_STATUS read 0x%08h, expected 0x%08h or 0x%08h",
+                          what,
+                          reads[k].rdata,
+                          old_value,
+                          new_value
+                          ));
+      end
+    end
+  endtask
+
+  // ERR_STATUS set and clear cycles, polled at shifted phases until each is exact
+  task calibrate_err(ref bit [15:0] first_index);
+    longint set_low = -1000;
+    longint set_high = 1000;
+    longint clear_low = -1000;
+    longint clear_high = 1000;
+    longint post_offset = 0;
+    env.sw.enable(0, 1);
+    for (
+        int unsigned phase = 0;
+        phase < 8 && (set_low != set_high || clear_low != clear_high);
+        phase++
+    ) begin
+      ppl_tb_job job = next_job();
+      ppl_tb_lite_txn reads[$];
+      ppl_tb_lite_txn txn;
+      longint unsigned due;
+      longint unsigned posted;
+
+      env.lite.write_ok(RegErrStatus, 1);
+      env.sw.post(job);
+      fail_record(job);
+      env.sw.kick();
+      record_due(job, due);
+      if (due == 0) return;
+      while (env.vif.cycle < due - 8 + phase) @(negedge env.vif.clk);
+      post_reads(RegErrStatus, 40, reads);
+      bracket(reads, {first_index, 16'h0000}, {16'(job.number), 16'h0001}, due, "record failure",
+              set_low, set_high);
+      collect();
+      first_index = 16'(job.number);
+
+      post_at(env.vif.cycle + 1, RegErrStatus, 1, txn);
+      posted = env.vif.cycle;
+      env.cycles(phase);
+      post_reads(RegErrStatus, 12, reads);
+      while (!txn.done) env.cycles(1);
+      fail_if(txn.resp != RespOkay, "ERR_STATUS clear failed");
+      bracket(reads, {first_index, 16'h0001}, {first_index, 16'h0000}, txn.accept_cycle,
+              "CPL_WRITE_ERR clear", clear_low, clear_high);
+      if (phase == 0) post_offset = longint'(txn.accept_cycle) - longint'(posted);
+      fail_if(longint'(txn.accept_cycle) - longint'(posted) != post_offset,
+              "ERR_STATUS clear accepted at a varying distance from its post");
+      env.sw.expect_reg(RegErrCount, failures);
+      quiet_irq();
+    end
+    if (set_low != set_high || clear_low != clear_high || set_low < 0 || clear_low < 0) begin
+      ppl_tb_log::error($sformatf(
+                        "ERR_STATUS update cycles not found, set %0d to %0d after the record response, clear %0d to %0d after the write",
+                        set_low,
+                        set_high,
+                        clear_low,
+                        clear_high
+                        ));
+      return;
+    end
+    err_set_latency   = set_high;
+    err_clear_latency = clear_high;
+    err_post_latency  = post_offset + clear_high;
+    $display(
+        "status_race: ERR_STATUS set %0d cycles after a record response, cleared %0d after its write is accepted",
+        err_set_latency, err_clear_latency);
+  endtask
+
+  // A clear of CPL_WRITE_ERR in the cycle of a new failure or earlier leaves the bit set
+  // with the new index. A later clear leaves it clear with the index latched before.
   task err_status_trial(int offset, ref bit [15:0] first_index);
     ppl_tb_job job = next_job();
     ppl_tb_lite_txn txn;
     longint unsigned due;
+    longint unsigned set_cycle;
+    longint unsigned clear_cycle;
     logic [31:0] value;
-    logic [31:0] set_value;
-    logic [31:0] clear_value;
+    logic [31:0] expected;
 
     env.sw.post(job);
     fail_record(job);
     env.sw.kick();
     record_due(job, due);
     if (due == 0) return;
-    post_at(due + set_latency + longint'(offset) - clear_latency, RegErrStatus, 1, txn);
+    set_cycle = due + err_set_latency;
+    post_at(set_cycle + longint'(offset) - err_post_latency, RegErrStatus, 1, txn);
     finish_write(txn, job);
     collect();
 
-    set_value   = {16'(job.number), 16'h0001};
-    clear_value = {first_index, 16'h0000};
-    env.sw.read_reg(RegErrStatus, value);
-    if (value == set_value) begin
+    clear_cycle = txn.accept_cycle + err_clear_latency;
+    if (clear_cycle == set_cycle) err_met++;
+    if (clear_cycle <= set_cycle) begin
+      expected = {16'(job.number), 16'h0001};
       kept++;
-      first_index = 16'(job.number);
-    end else if (value == clear_value) begin
-      cleared++;
     end else begin
-      ppl_tb_log::error($sformatf(
-                        "%s: ERR_STATUS 0x%08h after a clear met its failed record, expected 0x%08h or 0x%08h",
-                        job.describe(),
-                        value,
-                        set_value,
-                        clear_value
-                        ));
+      expected = {first_index, 16'h0000};
+      cleared++;
     end
+    env.sw.read_reg(RegErrStatus, value);
+    fail_if(value != expected, $sformatf(
+            "%s: ERR_STATUS 0x%08h with the failure in cycle %0d and the clear in cycle %0d, expected 0x%08h",
+            job.describe(),
+            value,
+            set_cycle,
+            clear_cycle,
+            expected
+            ));
     env.sw.expect_reg(RegErrCount, failures);
     quiet_irq();
-    if (value != set_value) arm(first_index);
+    if (clear_cycle <= set_cycle) first_index = 16'(job.number);
+    else arm(first_index);
   endtask
 
   task body();
@@ -301,15 +418,18 @@ class ppl_test_status_race extends ppl_tb_test;
 
     env.lite.write_ok(RegErrStatus, 1);
     arm(first_index);
+    calibrate_err(first_index);
+    env.lite.write_ok(RegErrStatus, 1);
+    arm(first_index);
     for (int round = 0; round < 2; round++)
       for (int offset = -MaxOffset; offset <= MaxOffset; offset++)
         err_status_trial(offset, first_index);
 
     $display(
-        "status_race: clears met the set in the same cycle %0d times for CPL and %0d for ERR, CPL_WRITE_ERR kept %0d times and cleared %0d",
-        met[0], met[1], kept, cleared);
+        "status_race: clears met the set in the same cycle %0d times for CPL and %0d for ERR, CPL_WRITE_ERR kept %0d times, cleared %0d, met %0d",
+        met[0], met[1], kept, cleared, err_met);
     fail_if(met[0] == 0 || met[1] == 0, "no clear of IRQ_STATUS met its set in the same cycle");
-    fail_if(kept == 0 || cleared == 0,
-            "clears of CPL_WRITE_ERR never fell on both sides of a failure");
+    fail_if(kept == 0 || cleared == 0 || err_met == 0,
+            "clears of CPL_WRITE_ERR never fell before, at and after a failure");
   endtask
 endclass
