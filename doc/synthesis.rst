@@ -7,7 +7,7 @@ The block is synthesized with the stock OpenROAD flow in ``$FLOW_HOME`` for ASAP
 
    TMPDIR=/tmp make synth JOBS=4
 
-The flow runs in ``build/syn``, and ``syn/report.tcl`` then times the netlist ``1_synth.odb`` and writes ``build/syn/timing.txt``. The target fails if no worst slack is reported. Synthesis of the full design takes 25 to 35 minutes on a shared machine, most of it in ABC on the butterfly, windows and bank crossbars.
+The flow runs in ``build/syn``, and ``syn/report.tcl`` then times the netlist ``1_synth.odb`` and writes ``build/syn/timing.txt``. The target fails if no worst slack is reported. Synthesis of the full design takes about 47 minutes of processor time and 1.6 GB, most of it in ABC on the butterfly, windows and bank crossbars. The last run shared the machine with a layout and the test suites and took 2 hours 19 minutes.
 
 Constraints
 -----------
@@ -65,7 +65,7 @@ This method has these limits:
 Results
 -------
 
-The figures below belong to commit d2e182f. Worst setup slack at the slow corner is +249.3 ps with no failing endpoint. The netlist has 484,030 cells (46,026 flip-flops and 96 SRAM macros) and 90,201 um^2 of cell area, of which the macros take 28,090 um^2.
+The figures below belong to commit ecb6bd9, whose RTL is the current one. Worst setup slack at the slow corner is +249.3 ps with no failing endpoint. The netlist has 486,146 cells (45,638 flip-flops and 96 SRAM macros) and 90,329 um^2 of cell area, of which the macros take 28,090 um^2.
 
 .. list-table::
    :header-rows: 1
@@ -82,14 +82,14 @@ The figures below belong to commit d2e182f. Worst setup slack at the slow corner
      - 2,312
    * - DMA
      - ``u_dma``
-     - 8,706
-     - 1,041
-     - 1,138
+     - 8,640
+     - 1,049
+     - 1,137
    * - load
      - ``u_load``
-     - 77,493
+     - 77,675
      - 8,921
-     - 10,354
+     - 10,376
    * - load window
      - ``u_load/u_window``
      - 56,051
@@ -97,24 +97,24 @@ The figures below belong to commit d2e182f. Worst setup slack at the slow corner
      - 7,153
    * - load map
      - ``u_load/u_map``
-     - 15,454
+     - 15,636
      - 2,940
-     - 2,331
+     - 2,353
    * - compute
      - ``u_compute``
-     - 209,485
-     - 18,699
-     - 27,355
+     - 210,297
+     - 18,303
+     - 27,354
    * - twiddle unit
      - ``u_compute/u_twiddle``
-     - 22,509
+     - 22,690
      - 345
-     - 2,362
+     - 2,381
    * - butterfly
      - ``u_compute/u_butterfly``
-     - 152,629
-     - 10,894
-     - 19,688
+     - 153,260
+     - 10,498
+     - 19,668
    * - complex multipliers (8)
      - ``u_compute/u_butterfly/gen_cmul``
      - 91,192
@@ -122,19 +122,19 @@ The figures below belong to commit d2e182f. Worst setup slack at the slow corner
      - 11,004
    * - kernel
      - ``u_compute/u_butterfly/u_kernel``
-     - 44,898
-     - 5,327
-     - 6,370
+     - 45,854
+     - 5,265
+     - 6,470
    * - drain
      - ``u_drain``
-     - 107,028
+     - 108,216
      - 10,882
-     - 13,073
+     - 13,180
    * - drain window
      - ``u_drain/u_window``
-     - 62,672
+     - 63,144
      - 3,847
-     - 6,973
+     - 7,015
    * - buffer pool
      - ``u_buffer_pool``
      - 56,363
@@ -151,9 +151,9 @@ Compute is the largest unit by cells (43 %) and by logic area. The buffer pool h
 Cell count
 ~~~~~~~~~~
 
-The eight complex multipliers are the largest single item, at 91,192 cells (about 11,400 each, 19 % of the design). The load and drain windows follow with 56,051 and 62,672 cells, mostly multiplexers around their row storage. The bank crossbars take 56,267 cells. Of these, 32,672 are the address and write data multiplexers of the 32 banks and 23,595 are at the pool level (read return, port registers and the free list). The Winograd and radix-8 kernel takes 44,898 cells.
+The eight complex multipliers are the largest single item, at 91,192 cells (about 11,400 each, 19 % of the design). The load and drain windows follow with 56,051 and 63,144 cells, mostly multiplexers around their row storage. The bank crossbars take 56,267 cells. Of these, 32,672 are the address and write data multiplexers of the 32 banks and 23,595 are at the pool level (read return, port registers and the free list). The Winograd and radix-8 kernel takes 45,854 cells.
 
-The twiddle tables are small by comparison. The fanin cones of the seven ports hold 22,195 cells.
+The twiddle tables are small by comparison. The fanin cones of the seven ports hold 22,372 cells.
 
 .. list-table::
    :header-rows: 1
@@ -163,20 +163,20 @@ The twiddle tables are small by comparison. The fanin cones of the seven ports h
      - cells per port
    * - 0, 1
      - 4,096, 729 and 125 points
-     - 4,620 to 4,671
+     - 4,656 to 4,657
    * - 2, 3
      - 4,096 and 125 points
-     - 2,823 to 2,834
+     - 2,868 to 2,873
    * - 4, 5, 6
      - 4,096 points
-     - 2,399 to 2,438
+     - 2,424 to 2,455
 
-The seven copies of the 4,096-point octant table therefore take about 16,900 cells (3.5 % of the design), the two 729-point tables about 1,800 cells each and the four 125-point tables about 400 cells each.
+The seven copies of the 4,096-point octant table therefore take about 17,000 cells (3.5 % of the design), the two 729-point tables about 1,800 cells each and the four 125-point tables about 400 cells each.
 
 Critical paths
 ~~~~~~~~~~~~~~
 
-The only endpoints with less than 400 ps of slack are in the butterfly. The worst paths run from the operand registers through a 26-level partial-product tree into the high partial sum registers of the complex multipliers (``y_c_high_q``, ``x_c_high_q``). The next group ends at the store registers (365.6 ps, 25 levels from the kernel). Outside the butterfly, the worst endpoints are in the completion unit (481.4 ps from an input port).
+The only endpoints with less than 400 ps of slack are in the complex multipliers. The worst paths run from the operand registers through a 26-level partial-product tree into the high partial sum registers (``y_c_high_q``, ``x_c_high_q``). The next groups end at the operand registers (419.1 ps from the compute stage), the drain's conversion and peak stage (443.1 ps from the drain window), the radix-5 kernel (473.6 ps) and the completion unit (480.9 ps from an input port).
 
 Layout
 ------
@@ -194,7 +194,7 @@ Unit constraints
 
 Every unit runs at 614.4 MHz (1,627.6 ps) at the WC and BC corners, with 30 ps of setup and 10 ps of hold uncertainty. Every input and output has a maximum delay of 35 % of the period (569.7 ps) and a minimum delay of 15 ps, the clock-to-q of a neighbour's register at the fast corner. A path that crosses a unit boundary therefore keeps 65 % of the period inside the unit. The exception is ``ppl_butterfly_cmul``, whose inputs are driven by registers of ``ppl_butterfly`` through at most two gates, so they carry 15 % of the period (``PNR_INPUT_SHARE`` in ``syn/syn.mk``). With 35 % its first partial products missed the slow corner by 207 ps after routing (``make pnr-ppl_butterfly_cmul``). Units whose ports are registered meet this with room to spare, and a combinational port path must fit its share. The delays are given against the clock pin of one register of the unit (``-reference_pin``), because a neighbour's registers sit on the same clock tree. After clock tree synthesis the port delays then carry the unit's own insertion delay. Against the ideal edge every registered input became a hold violation of about the insertion delay, which the hold repair could not buffer away.
 
-The butterfly kernel's worst paths ran through its ports. Placed alone with estimated parasitics at the WC corner (the flow's ``place`` target with the unit config of ``make pnr-ppl_butterfly_kernel``), the kernel before its port registers read -81.0 ps from the input ``exact_i[2]`` through the tie correction of the twiddle products, the radix selection and the 21-bit first-level add into ``v_q``, and -45.7 ps from the last level register through a 24-bit add and the output radix selection to ``sum_re_o``. Its first global routing had read -35.4 ps. The kernel now registers its terms right after the tie correction and registers its lane sums, at unchanged butterfly latency, because the first radix-2 level and the eighth-turn rotation sums now share stage 5 and the store step moved into the output stage of ``ppl_butterfly``. The same placement then reads +236.4 ps at WC, from ``radix_term_q`` into ``u_q``, and every port path has more than 800 ps. The kernel has not been laid out since.
+The butterfly kernel's worst paths ran through its ports. Placed alone with estimated parasitics at the WC corner (the flow's ``place`` target with the unit config of ``make pnr-ppl_butterfly_kernel``), the kernel before its port registers read -81.0 ps from the input ``exact_i[2]`` through the tie correction of the twiddle products, the radix selection and the 21-bit first-level add into ``v_q``, and -45.7 ps from the last level register through a 24-bit add and the output radix selection to ``sum_re_o``. Its first global routing had read -35.4 ps. The kernel now registers its terms right after the tie correction and registers its lane sums, at unchanged butterfly latency, because the first radix-2 level and the eighth-turn rotation sums now share stage 5 and the store step moved into the output stage of ``ppl_butterfly``. The same placement then reads +236.4 ps at WC, from ``radix_term_q`` into ``u_q``, and every port path has more than 800 ps. The second layout of the kernel, with its port registers, routed every net with no router violation and closed setup at both corners (+147.1 ps WC, +894.7 ps BC) and hold at BC (+0.7 ps), but missed hold at WC by 1.6 ps. The failing path runs from the input ``term_im_i[61]`` through its input buffer into ``gen_radix3[1].leg_im[21]``. The port's minimum delay is referred to a register on another clock leaf, whose insertion delay is 10 ps shorter than that of the capturing register, and the hold repair of the flow, which runs before detailed routing with no margin, left the path 1.6 ps short once it was routed. A hold margin for the repair (``HOLD_SLACK_MARGIN``) was not tried, because this was the kernel's second attempt.
 
 ``rst_ni`` is timed like any other input here, so its recovery and removal checks are part of every unit's slack. The synthesis SDC of the whole top leaves the reset untimed, because there its net is unbuffered.
 

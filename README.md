@@ -52,7 +52,7 @@ make -j4 --output-sync=target lint elab formal coverage
 make mutants MUTANT_JOBS=6
 ```
 
-These are the commands that CI runs through `.ci/run`. On a clean clone with an empty HOME, `.ci/run` took 27 minutes 18 seconds on an eight-core machine with nothing else running (commit d416960), within the half hour that CI aims at. `make coverage` runs `make test` with coverage instrumentation and then merges and checks the data, so the suite runs once. `make test` runs the unit testbenches under `dv/unit/`, the reference model's self-check, every top-level test with its fixed seed, including the throughput and small-job measurements of the `perf` test, and the accuracy run. The testbench is constrained-random, and its `randomize()` calls need the z3 solver. `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and their simulation. `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks that its test fails, or proves it equivalent, either because both copies elaborate to an identical netlist or with eqy. `doc/verification.rst` is the test plan.
+These are the commands that CI runs through `.ci/run`. On a clean clone with an empty HOME, `.ci/run` took 27 minutes 18 seconds on an eight-core machine with nothing else running (commit d416960), within the half hour that CI aims at. With the ten top-level cases and the unit count plans added since, it took 34 minutes 20 seconds (commit bbfe310) on the same machine while a layout routed beside it, and it has not been timed alone since. `make coverage` runs `make test` with coverage instrumentation and then merges and checks the data, so the suite runs once. `make test` runs the unit testbenches under `dv/unit/`, the reference model's self-check, every top-level test with its fixed seed, including the throughput and small-job measurements of the `perf` test, and the accuracy run. The testbench is constrained-random, and its `randomize()` calls need the z3 solver. `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and their simulation. `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks that its test fails, or proves it equivalent, either because both copies elaborate to an identical netlist or with eqy. `doc/verification.rst` is the test plan.
 
 Outside CI, `make regress SEEDS=n COVERAGE=` runs every top-level test, or those named in `REGRESS_TESTS`, on n fresh seeds without coverage instrumentation, `make synth` synthesizes the whole top, `make pnr` lays out each unit of `PNR_UNITS` (`make pnr-<module>` one of them, `make pnr-table` the table below) and `make gls` runs the synthesized netlist (`make gls-rtl` runs the same testbench on the RTL in Verilator). Other targets are `make accuracy` and `make accuracy-model`. Every target writes under `build`, or under the folder given as `BUILD=<dir>` on the make command line.
 
@@ -79,22 +79,22 @@ Outside CI, `make regress SEEDS=n COVERAGE=` runs every top-level test, or those
 | line and branch coverage, unit and top-level suites merged | 99.3 % of lines, 99.7 % of branches | 90 % | `make coverage` |
 | cover points of the test plan | 336 of 336 bins hit | every bin | `make coverage` |
 | worst setup slack after synthesis, slow corner, 1,627.6 ps clock, before placement | +249.3 ps | 0 ps or more | `make synth` |
-| cells after synthesis, including 96 SRAM macros | 484,279 | none | `make synth` |
-| area after synthesis | 90,206 um^2 | none | `make synth` |
+| cells after synthesis, including 96 SRAM macros | 486,146 | none | `make synth` |
+| area after synthesis | 90,329 um^2 | none | `make synth` |
 | synthesized top started from X in Icarus: control outputs after reset | every one known (13 of 15 control output bits at X before reset), register read accepted in the first cycle after reset | every one known | `make gls` |
-| synthesized top, six jobs (128, 60 and 128 points, both directions, strides 1 to 6, one fenced) | 6 records and 564 output samples bit-exact, no word between samples written | bit-exact | `make gls` |
+| synthesized top, 15 jobs in three batches: 128- and 60-point jobs in both directions at strides 1 to 6 with one fenced, one ended by an R error and one rejected, four cut by a reset in mid-traffic, then a dynamic, a fixed-mode 128-point and an unscaled 24-point job | 11 records and 844 output samples bit-exact, the error records and their untouched outputs, every word of the cut jobs old or final, no word between samples written | bit-exact | `make gls` |
 
-The synthesis and gate-level figures are from commit 807b817. The butterfly kernel's port registers and the pool's depth parameter came later, and the whole top has not been synthesized or run at gate level since. Cells and area per unit after synthesis (`make synth`, hierarchical, so small modules count in their parent):
+The synthesis and gate-level figures are from commit ecb6bd9, whose RTL is the current one. `make gls` ran 72 cycles for the reset test and 2,023 for the job test. Its Icarus compile and both runs took 36 minutes 55 seconds in 5.3 GB on a machine shared with a layout and the CI run, with the job run at lowered priority for most of that time, so it runs outside CI. A run of 1,242 cycles on a quieter machine took 6 minutes 38 seconds. The Verilator route with Liberty cells was dropped after the flat 190 MB netlist passed 10.8 GB in Verilator. Cells and area per unit after synthesis (`make synth`, hierarchical, so small modules count in their parent):
 
 | unit | cells | area (um^2) |
 |---|---|---|
 | descriptor queue | 15,882 | 2,312 |
-| DMA | 8,379 | 1,104 |
-| load, with its 56,051-cell window | 77,597 | 10,357 |
-| compute, with twiddle unit and butterfly | 209,662 | 27,354 |
-| twiddle unit | 22,686 | 2,361 |
-| butterfly, with 91,192 cells in its eight complex multipliers | 152,629 | 19,688 |
-| drain, with its 62,289-cell window | 107,323 | 13,109 |
+| DMA | 8,640 | 1,137 |
+| load, with its 56,051-cell window | 77,675 | 10,376 |
+| compute, with twiddle unit and butterfly | 210,297 | 27,354 |
+| twiddle unit | 22,690 | 2,381 |
+| butterfly, with 91,192 cells in its eight complex multipliers | 153,260 | 19,668 |
+| drain, with its 63,144-cell window | 108,216 | 13,180 |
 | buffer pool, with 96 SRAM macros of 28,090 um^2 | 56,363 | 34,659 |
 | registers, plan, completion and top level | 9,073 | 1,311 |
 
@@ -128,7 +128,7 @@ The other units have not finished:
 | unit | attempts | best figure | what stopped it |
 |---|---|---|---|
 | ppl_buffer_pool_reduced (about 47,000 cells with 64 macros) | 0 | none | not run. It is the next large unit to lay out alone. |
-| ppl_butterfly_kernel (44,898 cells) | 1 | +236.4 ps WC setup after placement with the port registers of the current RTL, -35.4 ps after global routing before them | the first attempt's detailed router was killed for memory at 13 GB beside other layouts. The failing paths ran through the kernel's ports and were fixed in the RTL at unchanged latency (`doc/synthesis.rst`). The current RTL has been placed but not routed. |
+| ppl_butterfly_kernel (44,796 cells, 6,510.5 um^2, 45.9 %) | 2, missed | routed with 0 unrouted nets and 0 DRC: WC setup +147.1, WC hold -1.6, BC setup +894.7, BC hold +0.7 (2:20:13, 15.1 GB, from commit ecb6bd9) | the first attempt's detailed router was killed for memory at 13 GB beside other layouts, and its failing setup paths through the ports were fixed in the RTL at unchanged latency. The second attempt misses hold at WC by 1.6 ps on the input `term_im_i[61]`, whose minimum delay is referred to a register on a clock leaf 10 ps earlier than the capturing one (`doc/synthesis.rst`). |
 | ppl_twiddle (22,509 cells) | 1 | +273.6 ps WC setup after global routing | detailed routing still running when the first attempt's figures were taken, after being paused to leave memory for the others |
 | ppl_load_window (56,051 cells) | 1 | none | stopped after global placement to leave memory for the buffer pool |
 | ppl_drain_window (62,289 cells) | 0 | none | not run |
@@ -146,10 +146,9 @@ A global placement of the whole top was not run. It is not needed for the unit-b
 - The reference model's self-check allows 2 lsb instead of 1 lsb on full-scale DC and alternating-sign inputs at precoding sizes, and 1.25 lsb rms instead of 1.0 on impulses. The tighter bounds were missed by 1.05 lsb at 972 and 1,944 points and by 1.045 lsb at 1,024 points, and the figures were traced by hand through the specification's arithmetic (`make test-model`).
 - Constrained-random draws do not reach the sizes uniformly (128 points comes up in about 20 % of free draws), so the directed sweeps `fft_sizes` and `precoding_sizes` carry every size.
 - The layout is incomplete, so release 1.0 is not marked. Of the 15 units of `make pnr`, the 10 rows of the layout table finished clean. The full buffer pool missed after three attempts (best figure +6.5 ps WC setup after global routing, its detailed router killed at 24.4 GB with nothing else running) and is replaced in `PNR_UNITS` by one bank, which finished clean, and a pool of 64 words a bank, which has not run. The butterfly kernel (placed at +236.4 ps with its port registers, not routed), the twiddle unit, the load window and the drain window have not finished or not run (see Layout). No global placement of the whole top was run (`doc/synthesis.rst`).
-- `make gls` has not been run on the current RTL. The last netlist (commit 807b817) predates the kernel's port registers, and the synthesis that a new run needs (48 minutes) did not fit beside the buffer pool's layout, which needed the whole machine. The gate-level job test now adds to its six good dynamic jobs a job ended by an R error, a rejected descriptor, and a reset in mid-traffic followed by register set-up and a job. This test has run only on the RTL (`make gls-rtl`, both tests pass) and on no netlist. On the RTL the job test grew from 1,242 to 1,966 cycles, so the Icarus compile and both runs, 6 minutes 38 seconds in 5.3 GB before, are expected to take about 9 to 11 minutes. Fixed and unscaled modes are still not driven at gate level. The Verilator route with Liberty cells was dropped after the flat 190 MB netlist passed 10.8 GB in Verilator.
 - Of the deliberate test bugs in `dv/mutants/mutants.tsv`, two rows are waived (m10 and m29), each with its reason in the table, and 9 are proved equivalent instead of being caught by a test (m15, m23, m26, m32, m34, m44, m54, m58, m61). m47 and m59 add only out-of-range reads, which Verilator folds to zero, and m41 and m42 add only out-of-range writes, which Verilator drops while Yosys turns them into writes of an unknown value to element 0. These four are caught by the bounded proofs of `formal-data`, which leave every unknown value free, and not by a simulation. m41 and m42 were proved equivalent until the Winograd kernels took registered terms, after which eqy no longer could.
 - The top-level scoreboard gives each output burst to the job whose next burst it is, and orders jobs only where their outputs share a sample word. Two active jobs whose output spans interleave without a shared word (two stride-3 outputs offset by one word, say) and whose next bursts coincide are reported as an ambiguous burst, because the specification fixes no order between them. No test places such jobs. Load bursts are given to jobs by each job's next expected burst, and where jobs with identical remaining loads could take a burst, the earliest takes it. An engine that loaded the later of two such jobs first and met an R error in that burst would fail the record check falsely. The scoreboard keeps at most 32 readings of shared load bursts (6 were the most seen), and an overflow can only fail a test.
-- Since the kernel took registered terms, the eighth-turn rotation (`ppl_butterfly_rotate`) and stage 5 of the radix-5 kernel each add the result of another add or subtract in one stage (x + y of v = first - second, and A = a_1 + a_2). Yosys folds each into one carry-save sum, and the kernel placed at +236.4 ps with them, but they depart from one add per stage. A restructure that spreads each constant product over the sum keeps one add per stage at the same latency. It matched the present modules over 2,000,000 random cycles and in `make test-datapath`, and the rotation was also proved equivalent with z3 (the radix-5 proof timed out). It was not adopted, because it deepens the first multiplier stage from 51 to 74 gate levels in a generic Yosys mapping, deeper than the complex multiplier.
+- Since the kernel took registered terms, the eighth-turn rotation (`ppl_butterfly_rotate`) and stage 5 of the radix-5 kernel each add the result of another add or subtract in one stage (x + y of v = first - second, and A = a_1 + a_2). Yosys folds each into one carry-save sum, and the routed kernel closed setup with them at +147.1 ps WC, but they depart from one add per stage. A restructure that spreads each constant product over the sum keeps one add per stage at the same latency. It matched the present modules over 2,000,000 random cycles and in `make test-datapath`, and the rotation was also proved equivalent with z3 (the radix-5 proof timed out). It was not adopted, because it deepens the first multiplier stage from 51 to 74 gate levels in a generic Yosys mapping, deeper than the complex multiplier.
 - A review of the RTL against the design rules found departures that are not fixed. Registers that hold control state have no reset in `ppl_addr_gen` (the pass configuration and its counters), `ppl_job_queue` (the fetch sizing registers), `ppl_dma_split` (the remaining length, word address and stride, which `last_o` reads), `ppl_drain_index` (the last-beat flag and the context registers) and `ppl_load_map` (the per-context set-up and steps). Control adds of three or four operands sit in one stage in `ppl_bank_map`, `ppl_addr_gen`, `ppl_job_queue`, `ppl_job_queue_check` and `ppl_load_map`, and `ppl_dma_write` multiplies by a signal (the split step) in one stage. Some field widths in `ppl_pkg` and `ppl_drain_index` are bare numbers, a few `if` and `for` statements keep their body on the same line, and `ppl_load_map` and the butterfly kernels have no concurrent assertions. The units involved closed timing in their layouts, and the gate-level reset test found every control output known after reset. The RTL was not changed, so that the laid-out units and the synthesized netlist remain one version of it.
 - A `DRING_PROD` written back below a value it held one or two cycles earlier lets the queue fetch past the new value. The specification requires software to only advance `DRING_PROD`, and the queue's assertion `a_no_fetch_past_prod` stops a simulation that breaks that rule. Holding fetch decisions for two cycles after every doorbell write would remove the case, at the cost of delaying fetches while doorbells come every two cycles, and was not done.
 
