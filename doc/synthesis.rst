@@ -196,6 +196,8 @@ Every unit runs at 614.4 MHz (1,627.6 ps) at the WC and BC corners, with 30 ps o
 
 The butterfly kernel's worst paths ran through its ports. Placed alone with estimated parasitics at the WC corner (the flow's ``place`` target with the unit config of ``make pnr-ppl_butterfly_kernel``), the kernel before its port registers read -81.0 ps from the input ``exact_i[2]`` through the tie correction of the twiddle products, the radix selection and the 21-bit first-level add into ``v_q``, and -45.7 ps from the last level register through a 24-bit add and the output radix selection to ``sum_re_o``. Its first global routing had read -35.4 ps. The kernel now registers its terms right after the tie correction and registers its lane sums, at unchanged butterfly latency, because the first radix-2 level and the eighth-turn rotation sums now share stage 5 and the store step moved into the output stage of ``ppl_butterfly``. The same placement then reads +236.4 ps at WC, from ``radix_term_q`` into ``u_q``, and every port path has more than 800 ps. The second layout of the kernel, with its port registers, routed every net with no router violation and closed setup at both corners (+147.1 ps WC, +894.7 ps BC) and hold at BC (+0.7 ps), but missed hold at WC by 1.6 ps. The failing path runs from the input ``term_im_i[61]`` through its input buffer into ``gen_radix3[1].leg_im[21]``. The port's minimum delay is referred to a register on another clock leaf, whose insertion delay is 10 ps shorter than that of the capturing register, and the hold repair of the flow, which runs before detailed routing with no margin, left the path 1.6 ps short once it was routed. A hold margin for the repair (``HOLD_SLACK_MARGIN``) was not tried, because this was the kernel's second attempt.
 
+The twiddle unit (22,580 cells at 43 % utilization) closed global routing with +273.6 ps at WC in both of its attempts, but its detailed router did not converge in either. The second attempt, with four router threads, still had 15,947 violations after its first iteration and 14,702 part way through its second when it was stopped. Its seven ports hold small tables behind wide multiplexers, and a lower utilization or placement density for this unit was not tried.
+
 ``rst_ni`` is timed like any other input here, so its recovery and removal checks are part of every unit's slack. The synthesis SDC of the whole top leaves the reset untimed, because there its net is unbuffered.
 
 Logic that is not laid out is the glue of the parents: ``ppl_fft_top``, ``ppl_compute``, ``ppl_butterfly``, ``ppl_load``, ``ppl_drain`` and the small modules they flatten (``ppl_bfp``, ``ppl_bfp_range``, ``ppl_bfp_out_shift``, ``ppl_drain_convert``, ``ppl_drain_peak``, ``ppl_butterfly_operand``, ``ppl_butterfly_store`` and the FIFOs). Its timing is the one from ``make synth`` above, where no endpoint outside the butterfly has less than 400 ps of slack.

@@ -129,7 +129,7 @@ The other units have not finished:
 |---|---|---|---|
 | ppl_buffer_pool_reduced (about 47,000 cells with 64 macros) | 0 | none | not run. It is the next large unit to lay out alone. |
 | ppl_butterfly_kernel (44,796 cells, 6,510.5 um^2, 45.9 %) | 2, missed | routed with 0 unrouted nets and 0 DRC: WC setup +147.1, WC hold -1.6, BC setup +894.7, BC hold +0.7 (2:20:13, 15.1 GB, from commit ecb6bd9) | the first attempt's detailed router was killed for memory at 13 GB beside other layouts, and its failing setup paths through the ports were fixed in the RTL at unchanged latency. The second attempt misses hold at WC by 1.6 ps on the input `term_im_i[61]`, whose minimum delay is referred to a register on a clock leaf 10 ps earlier than the capturing one (`doc/synthesis.rst`). |
-| ppl_twiddle (22,509 cells) | 1 | +273.6 ps WC setup after global routing | detailed routing still running when the first attempt's figures were taken, after being paused to leave memory for the others |
+| ppl_twiddle (22,580 cells) | 2, missed | +273.6 ps WC setup after global routing, in both attempts | the detailed router did not converge in either. The first was paused to leave memory to other layouts and its figures were taken while it still ran. The second ran with four threads, held stopped for 50 minutes while the kernel routed, and had 15,947 violations after its first iteration and 14,702 part way through its second when it was stopped after about an hour of routing, because the time for this layout had run out (commit ecb6bd9). A lower utilization or placement density was not tried. |
 | ppl_load_window (56,051 cells) | 1 | none | stopped after global placement to leave memory for the buffer pool |
 | ppl_drain_window (62,289 cells) | 0 | none | not run |
 
@@ -145,7 +145,7 @@ A global placement of the whole top was not run. It is not needed for the unit-b
 - The SymbiYosys proofs are bounded, except the buffer-pool ownership proof, which is by induction. Stalls in the load and drain maps are proved at 12 and 36 points only, the DMA proofs use reduced configurations, the progress bounds hold for a bus that answers within one or two cycles, and compute and drain are abstracted in the order proofs (`doc/formal.rst`).
 - The reference model's self-check allows 2 lsb instead of 1 lsb on full-scale DC and alternating-sign inputs at precoding sizes, and 1.25 lsb rms instead of 1.0 on impulses. The tighter bounds were missed by 1.05 lsb at 972 and 1,944 points and by 1.045 lsb at 1,024 points, and the figures were traced by hand through the specification's arithmetic (`make test-model`).
 - Constrained-random draws do not reach the sizes uniformly (128 points comes up in about 20 % of free draws), so the directed sweeps `fft_sizes` and `precoding_sizes` carry every size.
-- The layout is incomplete, so release 1.0 is not marked. Of the 15 units of `make pnr`, the 10 rows of the layout table finished clean. The full buffer pool missed after three attempts (best figure +6.5 ps WC setup after global routing, its detailed router killed at 24.4 GB with nothing else running) and is replaced in `PNR_UNITS` by one bank, which finished clean, and a pool of 64 words a bank, which has not run. The butterfly kernel (placed at +236.4 ps with its port registers, not routed), the twiddle unit, the load window and the drain window have not finished or not run (see Layout). No global placement of the whole top was run (`doc/synthesis.rst`).
+- The layout is incomplete, so release 1.0 is not marked. Of the 15 units of `make pnr`, the 10 rows of the layout table finished clean. The butterfly kernel missed after two attempts: the second routed every net with no violation and closed setup at both corners, but missed WC hold by 1.6 ps on one input port. The twiddle unit missed after two attempts, its detailed router not converging (best figure +273.6 ps WC setup after global routing). The full buffer pool missed after three attempts (best figure +6.5 ps WC setup after global routing, its detailed router killed at 24.4 GB with nothing else running) and is replaced in `PNR_UNITS` by one bank, which finished clean, and a pool of 64 words a bank, which has not run. The load window (one attempt, stopped after global placement) and the drain window (not run) have not finished either (see Layout). No global placement of the whole top was run (`doc/synthesis.rst`).
 - Of the deliberate test bugs in `dv/mutants/mutants.tsv`, two rows are waived (m10 and m29), each with its reason in the table, and 9 are proved equivalent instead of being caught by a test (m15, m23, m26, m32, m34, m44, m54, m58, m61). m47 and m59 add only out-of-range reads, which Verilator folds to zero, and m41 and m42 add only out-of-range writes, which Verilator drops while Yosys turns them into writes of an unknown value to element 0. These four are caught by the bounded proofs of `formal-data`, which leave every unknown value free, and not by a simulation. m41 and m42 were proved equivalent until the Winograd kernels took registered terms, after which eqy no longer could.
 - The top-level scoreboard gives each output burst to the job whose next burst it is, and orders jobs only where their outputs share a sample word. Two active jobs whose output spans interleave without a shared word (two stride-3 outputs offset by one word, say) and whose next bursts coincide are reported as an ambiguous burst, because the specification fixes no order between them. No test places such jobs. Load bursts are given to jobs by each job's next expected burst, and where jobs with identical remaining loads could take a burst, the earliest takes it. An engine that loaded the later of two such jobs first and met an R error in that burst would fail the record check falsely. The scoreboard keeps at most 32 readings of shared load bursts (6 were the most seen), and an overflow can only fail a test.
 - Since the kernel took registered terms, the eighth-turn rotation (`ppl_butterfly_rotate`) and stage 5 of the radix-5 kernel each add the result of another add or subtract in one stage (x + y of v = first - second, and A = a_1 + a_2). Yosys folds each into one carry-save sum, and the routed kernel closed setup with them at +147.1 ps WC, but they depart from one add per stage. A restructure that spreads each constant product over the sum keeps one add per stage at the same latency. It matched the present modules over 2,000,000 random cycles and in `make test-datapath`, and the rotation was also proved equivalent with z3 (the radix-5 proof timed out). It was not adopted, because it deepens the first multiplier stage from 51 to 74 gate levels in a generic Yosys mapping, deeper than the complex multiplier.
