@@ -123,7 +123,7 @@ The job queue's second attempt was stopped in detailed routing to leave the mach
 
 The full buffer pool (52,701 cells with 96 macros) missed after three attempts and is no longer in `PNR_UNITS`. Its best figure is +6.5 ps WC setup after global routing, reached in the second and third attempts (25 % utilization, density 0.45, no routability inflation). The first two detailed routings shared the machine with other layouts and were killed for memory at 18 GB. The third ran with eight router threads. It reached 21 GB in track assignment before any routing worker started and was killed by the kernel at 24.4 GB, one fifth of the way through its first iteration, with nothing else running on the machine. The pool is therefore laid out as one bank with its macros and port selection (`ppl_buffer_pool_bank`, the row above) and as a reduced pool of 64 words a bank on two `fakeram_64x20` macros each (`ppl_buffer_pool_reduced`), which keeps the free list, the port registers, the crossbars of all 32 banks and the read return of all four buffers. The full pool of 512 words a bank was not laid out.
 
-The other units have not finished:
+The other units missed after two attempts or have not finished:
 
 | unit | attempts | best figure | what stopped it |
 |---|---|---|---|
