@@ -150,5 +150,6 @@ A global placement of the whole top was not run. It is not needed for the unit-b
 - The top-level scoreboard gives each output burst to the job whose next burst it is, and orders jobs only where their outputs share a sample word. Two active jobs whose output spans interleave without a shared word (two stride-3 outputs offset by one word, say) and whose next bursts coincide are reported as an ambiguous burst, because the specification fixes no order between them. No test places such jobs. Load bursts are given to jobs by each job's next expected burst, and where jobs with identical remaining loads could take a burst, the earliest takes it. An engine that loaded the later of two such jobs first and met an R error in that burst would fail the record check falsely. The scoreboard keeps at most 32 readings of shared load bursts (6 were the most seen), and an overflow can only fail a test.
 - Since the kernel took registered terms, the eighth-turn rotation (`ppl_butterfly_rotate`) and stage 5 of the radix-5 kernel each add the result of another add or subtract in one stage (x + y of v = first - second, and A = a_1 + a_2). Yosys folds each into one carry-save sum, and the routed kernel closed setup with them at +147.1 ps WC, but they depart from one add per stage. A restructure that spreads each constant product over the sum keeps one add per stage at the same latency. It matched the present modules over 2,000,000 random cycles and in `make test-datapath`, and the rotation was also proved equivalent with z3 (the radix-5 proof timed out). It was not adopted, because it deepens the first multiplier stage from 51 to 74 gate levels in a generic Yosys mapping, deeper than the complex multiplier.
 - A review of the RTL against the design rules found departures that are not fixed. Registers that hold control state have no reset in `ppl_addr_gen` (the pass configuration and its counters), `ppl_job_queue` (the fetch sizing registers), `ppl_dma_split` (the remaining length, word address and stride, which `last_o` reads), `ppl_drain_index` (the last-beat flag and the context registers) and `ppl_load_map` (the per-context set-up and steps). Control adds of three or four operands sit in one stage in `ppl_bank_map`, `ppl_addr_gen`, `ppl_job_queue`, `ppl_job_queue_check` and `ppl_load_map`, and `ppl_dma_write` multiplies by a signal (the split step) in one stage. Some field widths in `ppl_pkg` and `ppl_drain_index` are bare numbers, a few `if` and `for` statements keep their body on the same line, and `ppl_load_map` and the butterfly kernels have no concurrent assertions. The units involved closed timing in their layouts, and the gate-level reset test found every control output known after reset. The RTL was not changed, so that the laid-out units and the synthesized netlist remain one version of it.
+- Some new checks are thinly exercised. `ring_indices` never saw the `ENABLE` write's B less than three cycles after the doorbell's, so its check that nothing is fetched then has failed only on a planted fault. `status_race`, `read_update` and `reset_cut` hit their exact meet cycles only once or twice per run. The compute unit test's design-check plan is a floor, the front-end and parts unit tests have no count plans, and a missing count line counts as no verdict for `make mutants`, not as a kill. The software model's `post()` still rings the doorbell itself, without reporting it, when the ring is full of descriptors it has not announced.
 - A `DRING_PROD` written back below a value it held one or two cycles earlier lets the queue fetch past the new value. The specification requires software to only advance `DRING_PROD`, and the queue's assertion `a_no_fetch_past_prod` stops a simulation that breaks that rule. Holding fetch decisions for two cycles after every doorbell write would remove the case, at the cost of delaying fetches while doorbells come every two cycles, and was not done.
 
