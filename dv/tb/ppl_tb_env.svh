@@ -141,6 +141,22 @@ virtual class ppl_tb_test;
 
   pure virtual task body();
 
+  // record B cycle
+  task record_due(ppl_tb_job job, output longint unsigned due);
+    longint unsigned slot = env.sw.slot_addr(16'(job.number));
+    due = 0;
+    for (int unsigned polls = 0; polls < 100000; polls++) begin
+      @(negedge env.vif.clk);
+      foreach (env.mem.responses[k]) begin
+        if (env.mem.responses[k].addr == slot) begin
+          due = env.mem.responses[k].due;
+          return;
+        end
+      end
+    end
+    ppl_tb_log::error($sformatf("%s: record never written", job.describe()));
+  endtask
+
   function void fail_if(bit condition, string message);
     if (condition) ppl_tb_log::error(message);
   endfunction

@@ -151,11 +151,18 @@ class ppl_tb_sw;
     return 16'(prod - dring_cons) >= 16'(ring_size());
   endfunction
 
-  // A test that sets prod or consumed by hand, as after a resize of one ring, starts
-  // the matching full count again from that index.
-  function void follow_indices();
-    if (16'(descriptors_posted) != prod) descriptors_posted = prod;
-    if (16'(records_consumed) != consumed) records_consumed = consumed;
+  // indices of one ring after its resize, which clears them in the engine
+  function void restart_dring();
+    prod = 0;
+    kicked = 0;
+    dring_cons = 0;
+    descriptors_posted = 0;
+  endfunction
+
+  function void restart_cring();
+    consumed = 0;
+    cons_written = 0;
+    records_consumed = 0;
   endfunction
 
   task post(ppl_tb_job job);
@@ -174,7 +181,6 @@ class ppl_tb_sw;
       read_dring_cons();
     end
 
-    follow_indices();
     job.index = prod;
     slot_addr = dring_base + 32 * longint'(prod % ring_size());
     for (int w = 0; w < 8; w++) mem.write_word(slot_addr + 4 * w, job.desc[32*w+:32]);
@@ -223,7 +229,6 @@ class ppl_tb_sw;
 
   task consume(bit failed);
     bit [127:0] bits = slot_bits(consumed);
-    follow_indices();
     sb.check_record(records_consumed, failed, bits);
     if (failed) begin
       // mark the slot with this lap's phase, or it looks filled two laps on

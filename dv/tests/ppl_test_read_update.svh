@@ -24,21 +24,6 @@ class ppl_test_read_update extends ppl_tb_test;
     end
   endtask
 
-  task record_due(ppl_tb_job job, output longint unsigned due);
-    longint unsigned slot = env.sw.slot_addr(16'(job.number));
-    due = 0;
-    for (int unsigned polls = 0; polls < 100000; polls++) begin
-      @(negedge env.vif.clk);
-      foreach (env.mem.responses[k]) begin
-        if (env.mem.responses[k].addr == slot) begin
-          due = env.mem.responses[k].due;
-          return;
-        end
-      end
-    end
-    ppl_tb_log::error($sformatf("%s: record never written", job.describe()));
-  endtask
-
   // read accepted in the given cycle when the port is free
   task read_at(longint unsigned cycle, logic [LiteAddrWidth-1:0] addr, output ppl_tb_lite_txn txn);
     txn = new();

@@ -64,9 +64,7 @@ class ppl_test_ring_resize extends ppl_tb_test;
 
     env.sw.dring_base = base;
     env.sw.dring_log2 = log2;
-    env.sw.prod = 0;
-    env.sw.kicked = 0;
-    env.sw.dring_cons = 0;
+    env.sw.restart_dring();
     env.sb.dring_base = base;
     env.sb.dring_log2 = log2;
     env.sb.slot_owner.delete();
@@ -99,8 +97,7 @@ class ppl_test_ring_resize extends ppl_tb_test;
 
     env.sw.cring_base = base;
     env.sw.cring_log2 = log2;
-    env.sw.consumed = 0;
-    env.sw.cons_written = 0;
+    env.sw.restart_cring();
     env.sb.clear_rings(env.sw.dring_base, env.sw.dring_log2, base, log2);
     env.sb.posted_limit  = env.sw.prod;
     env.sb.fetched_count = env.sw.prod;

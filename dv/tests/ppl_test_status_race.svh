@@ -61,22 +61,6 @@ class ppl_test_status_race extends ppl_tb_test;
     failures++;
   endfunction
 
-  // record B cycle
-  task record_due(ppl_tb_job job, output longint unsigned due);
-    longint unsigned slot = env.sw.slot_addr(16'(job.number));
-    due = 0;
-    for (int unsigned polls = 0; polls < 100000; polls++) begin
-      @(negedge env.vif.clk);
-      foreach (env.mem.responses[k]) begin
-        if (env.mem.responses[k].addr == slot) begin
-          due = env.mem.responses[k].due;
-          return;
-        end
-      end
-    end
-    ppl_tb_log::error($sformatf("%s: record never written", job.describe()));
-  endtask
-
   // write posted at a falling edge
   task post_at(longint unsigned cycle, logic [LiteAddrWidth-1:0] addr, logic [31:0] data,
                output ppl_tb_lite_txn txn);
