@@ -1,4 +1,5 @@
-# usage: awk -v name=<test> -v items='<what>,<what>' -f dv/unit/result.awk <log>
+# usage: awk -v name=<test> -v items='<what>,<what>' [-v exact='<what>,<what>'] -f dv/unit/result.awk <log>
+# An item of items is held to its plan as a floor, and an item also listed in exact must equal it.
 
 function fail(message) {
   print "FAIL " name ": " message
@@ -44,11 +45,20 @@ END {
   }
 
   wanted = split(items, want, ",")
+  for (i = 1; i <= wanted; i++) listed[want[i]] = 1
+  held = split(exact, hold, ",")
+  for (i = 1; i <= held; i++) {
+    if (!(hold[i] in listed)) missing("exact item " hold[i] " not among the items")
+    exactly[hold[i]] = 1
+  }
+
   for (i = 1; i <= wanted; i++) {
     what = want[i]
     if (!(what in done)) missing("no count of " what)
     else if (planned[what] <= 0) fail(what ": none planned")
     else if (done[what] < planned[what]) fail(what ": " done[what] " of " planned[what] " planned")
+    else if ((what in exactly) && done[what] != planned[what])
+      fail(what ": " done[what] " where exactly " planned[what] " were planned")
   }
 
   # the summary must come after the count line and show passes and no failure

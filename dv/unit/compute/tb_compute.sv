@@ -16,12 +16,21 @@ module tb_compute;
   localparam int OperandBits = 18;
   localparam int WordBits = 20;
 
-  // planned counts: the jobs of every phase but the reset, six design checks on each, and the
-  // checks of the size list and of the model against a double-precision DFT
+  // Planned counts: the jobs of every phase but the reset, six result checks on each, and the
+  // checks of the size list and of the model against a double-precision DFT. The design checks
+  // outside the reset phase are planned from each phase's jobs before it runs (see run_phase).
+  // Two kinds are held to a floor. A job boundary is gap-checked only when the next job was
+  // accepted AcceptLead cycles before the last read, which the design's accept timing decides.
+  // Only the eleven boundaries of the back-to-back size sweep are planned. The reset phase
+  // stops after a fixed number of cycles, and its checks depend on how far the design got. Its
+  // plan is the reset landing, the three cycles in reset and one pass boundary, because the
+  // 3,240-point job loads in 405 cycles and its first pass reads 405 groups.
   localparam int JobsPlanned = 12 + 2 * 9 + 2 * 7 + 10 + 16 + 6;
   localparam int ResultChecksPlanned = 6 * JobsPlanned;
-  localparam int DesignChecksPlanned = ResultChecksPlanned;
   localparam int ModelChecksPlanned = 1 + 3 * 2 + 6 * 2;
+  localparam int GapChecksPlanned = 11;
+  localparam int ResetPhaseChecksPlanned = 1 + 3 + 2;
+  localparam int FinalChecks = 5;
 
   typedef enum int {
     PatRandom,
@@ -155,8 +164,13 @@ module tb_compute;
   int result_checks;
   int model_checks;
   int model_failed;
+  int design_checks;
+  int design_planned;
+  int gap_checks;
+  int reset_phase_checks;
+  bit in_reset_phase;
 
-  function automatic void check(input bit ok, input string what);
+  function automatic void tally(input bit ok, input string what);
     if (ok) begin
       passed++;
     end else begin
@@ -165,9 +179,21 @@ module tb_compute;
     end
   endfunction
 
+  function automatic void check(input bit ok, input string what);
+    if (in_reset_phase) reset_phase_checks++;
+    else design_checks++;
+    tally(ok, what);
+  endfunction
+
+  function automatic void gap_check(input bit ok, input string what);
+    if (in_reset_phase) reset_phase_checks++;
+    else gap_checks++;
+    tally(ok, what);
+  endfunction
+
   // the checks of one result
   function automatic void result_check(input bit ok, input string what);
-    result_checks++;
+    if (!in_reset_phase) result_checks++;
     check(ok, what);
   endfunction
 
@@ -840,7 +866,7 @@ module tb_compute;
         continue;
       end
       j = expect_q.pop_front();
-      jobs_compared++;
+      if (!in_reset_phase) jobs_compared++;
 
       result_check(result.job == j.job && result.plan == j.plan, $sformatf(
                    "job %0d descriptor and plan carried through", j.id));
@@ -988,8 +1014,8 @@ module tb_compute;
             boundaries++;
             if (read_job.accept_cycle + AcceptLead <= last_read) begin
               boundaries_checked++;
-              check(cycle == last_read + 1, $sformatf(
-                    "job boundary gap of %0d cycles", cycle - last_read - 1));
+              gap_check(cycle == last_read + 1, $sformatf(
+                        "job boundary gap of %0d cycles", cycle - last_read - 1));
             end
           end
         end else if (read_count == 0) begin
@@ -1087,6 +1113,14 @@ module tb_compute;
     longint start;
     checked_before = boundaries_checked;
     start = cycle;
+
+    // result checks, two checks a pass boundary, the idle check and the boundary check
+    if (reset_after > 0) begin
+      in_reset_phase = 1;
+    end else begin
+      design_planned += 1 + (all_back_to_back ? 1 : 0);
+      foreach (jobs[k]) design_planned += 6 + 2 * (jobs[k].num_passes - 1);
+    end
     load_q = jobs;
     drained = 0;
     drain_target = jobs.size();
@@ -1117,6 +1151,7 @@ module tb_compute;
                drained, jobs.size());
       check(drained < jobs.size(), "reset landed in mid-traffic");
       apply_reset(3);
+      in_reset_phase = 0;
     end else begin
       repeat (4) @(posedge clk);
       check(!busy && !computed_valid, $sformatf("%s: idle once every job is drained", name));
@@ -1163,11 +1198,16 @@ module tb_compute;
     result_checks = 0;
     model_checks = 0;
     model_failed = 0;
+    design_checks = 0;
+    gap_checks = 0;
+    reset_phase_checks = 0;
+    in_reset_phase = 0;
     id = 0;
     reset_agents();
     fork
       watch();
     join_none
+    design_planned = 4 + FinalChecks;
     apply_reset(4);
 
     for (int p2 = 2; p2 <= 12; p2++) begin
@@ -1292,9 +1332,10 @@ module tb_compute;
     $display("%0d of %0d job boundaries qualified for the gap check", boundaries_checked,
              boundaries);
     $display(
-        "compute: %0d jobs compared (%0d planned), %0d result checks (%0d planned), %0d design checks (%0d planned), %0d model checks (%0d planned)",
-        jobs_compared, JobsPlanned, result_checks, ResultChecksPlanned, passed + failed,
-        DesignChecksPlanned, model_checks, ModelChecksPlanned);
+        "compute: %0d jobs compared (%0d planned), %0d result checks (%0d planned), %0d design checks (%0d planned), %0d gap checks (%0d planned), %0d reset phase checks (%0d planned), %0d model checks (%0d planned)",
+        jobs_compared, JobsPlanned, result_checks, ResultChecksPlanned, design_checks,
+        design_planned, gap_checks, GapChecksPlanned, reset_phase_checks, ResetPhaseChecksPlanned,
+        model_checks, ModelChecksPlanned);
     $display("%0d passed, %0d failed", passed, failed + model_failed);
     $finish;
   end

@@ -6,8 +6,10 @@ COMPUTE_BUILD := $(BUILD)/compute
 COMPUTE_SEED ?= 11
 COMPUTE_JOBS ?= $(JOBS)
 
-# the count line of the testbench and the items that must reach their plan
-COMPUTE_ITEMS := jobs compared,result checks,design checks,model checks
+# the count line of the testbench, the items that must reach their plan and those that must
+# equal it
+COMPUTE_ITEMS := jobs compared,result checks,design checks,gap checks,reset phase checks,model checks
+COMPUTE_EXACT := jobs compared,result checks,design checks,model checks
 
 # Submodules are found by name in rtl/, so only the packages are listed. The C++ is built
 # without optimisation because compiling it takes far longer than the run. The line that
@@ -25,5 +27,5 @@ test-compute:
 		> $(COMPUTE_BUILD)/build.log 2>&1 || (cat $(COMPUTE_BUILD)/build.log; exit 1)
 	$(COMPUTE_BUILD)/tb_compute +verilator+seed+$(COMPUTE_SEED) +verilator+rand+reset+2 +verilator+quiet \
 		$(call cov_file,compute) > $(COMPUTE_BUILD)/run.log 2>&1; status=$$?; grep -v '^- ' $(COMPUTE_BUILD)/run.log; \
-		awk -v name=compute -v items='$(COMPUTE_ITEMS)' -f dv/unit/result.awk $(COMPUTE_BUILD)/run.log && \
+		awk -v name=compute -v items='$(COMPUTE_ITEMS)' -v exact='$(COMPUTE_EXACT)' -f dv/unit/result.awk $(COMPUTE_BUILD)/run.log && \
 		test $$status -eq 0

@@ -3,6 +3,10 @@ module tb_ppl_completion;
 
   localparam int unsigned MaxCycles = 300_000;
 
+  // planned counts: the jobs of every phase that runs to the end, each one record and one
+  // completion pulse, and none of the phases cut by a reset
+  localparam int RecordsPlanned = 700 + 3 + 20 + 16 + 300 + 200 + 400 + 300;
+
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   ppl_regs_cfg_t cfg;
@@ -129,6 +133,10 @@ module tb_ppl_completion;
   bit last_was_error;
   int pulse_expected_index[$];
   bit pulse_expected_error[$];
+  bit pulse_expected_counted[$];
+  bit traffic_cut = 0;
+  int records_compared = 0;
+  int pulses_compared = 0;
   int done_latency_min = 1;
   int done_latency_max = 30;
   int dones_total;
@@ -169,6 +177,7 @@ module tb_ppl_completion;
         if (next_job < jobs.size()) begin
           automatic ppl_cpl_t e = expected_record(jobs[next_job], m_write, cfg.cring_log2);
           check(wdata.data == e, $sformatf("record %0d: %h expected %h", m_write, wdata.data, e));
+          if (!traffic_cut) records_compared++;
         end else begin
           check(0, "record without a job");
         end
@@ -190,6 +199,7 @@ module tb_ppl_completion;
       if (done_now) begin
         pulse_expected_index.push_back(m_prod);
         pulse_expected_error.push_back(done.error);
+        pulse_expected_counted.push_back(!traffic_cut);
         if (done.error) begin
           error_records++;
           if (last_was_error) consecutive_errors++;
@@ -204,8 +214,10 @@ module tb_ppl_completion;
         if (pulse_expected_index.size() != 0) begin
           automatic int index = pulse_expected_index.pop_front();
           automatic bit error = pulse_expected_error.pop_front();
+          automatic bit counted = pulse_expected_counted.pop_front();
           check(cpl_error == error, "error pulse");
           if (error) check(cpl_error_index == 16'(index), "error index");
+          if (counted) pulses_compared++;
         end
       end else begin
         check(!cpl_error, "error pulse only with a completion");
@@ -295,6 +307,7 @@ module tb_ppl_completion;
     result_list.delete();
     pulse_expected_index.delete();
     pulse_expected_error.delete();
+    pulse_expected_counted.delete();
     next_job = 0;
     next_seq = 0;
     results_sent = 0;
@@ -441,6 +454,7 @@ module tb_ppl_completion;
     wait_idle();
 
     // reset in the middle of traffic
+    traffic_cut = 1;
     for (int k = 0; k < 5; k++) begin
       make_jobs(200);
       repeat ($urandom_range(20, 400)) @(negedge clk);
@@ -456,14 +470,21 @@ module tb_ppl_completion;
       check(!busy && cring_prod == 0, "empty after reset");
       set_ring($urandom_range(1, 5));
     end
+    traffic_cut = 0;
     make_jobs(300);
     wait_idle();
 
+    // The pulse of the last response comes a cycle after busy falls. Wait for it, to avoid
+    // ending the run before it is compared.
+    for (int guard = 0; guard < 8 && pulse_expected_index.size() != 0; guard++) @(negedge clk);
+    check(pulse_expected_index.size() == 0, "a pulse for every response");
     check(consecutive_errors > 0, $sformatf("consecutive failed records (%0d)", consecutive_errors
           ));
     check(full_stalls > 0, $sformatf("ring full stalls (%0d)", full_stalls));
     $display("records %0d, failed %0d, consecutive failures %0d, most in flight %0d", records_seen,
              error_records, consecutive_errors, max_inflight);
+    $display("completion: %0d records compared (%0d planned), %0d pulses compared (%0d planned)",
+             records_compared, RecordsPlanned, pulses_compared, RecordsPlanned);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -4,6 +4,20 @@ module tb_ppl_fifo;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned MaxCycles = 200_000;
 
+  // phase lengths in cycles
+  localparam int Balanced = 4000;
+  localparam int Filling = 2000;
+  localparam int Emptying = 2000;
+  localparam int BeforeReset = 200;
+  localparam int AfterReset = 3000;
+
+  // Planned counts: every cycle out of reset is compared, the reset cycle and the final drain
+  // included. The words that leave depend on the handshakes and are held to a floor of one word
+  // per ten cycles, which every phase clears several times over.
+  localparam int CyclesPlanned = Balanced + Filling + Emptying + BeforeReset + 1 + AfterReset +
+      Depth + 2;
+  localparam int WordsPlanned = CyclesPlanned / 10;
+
   typedef logic [11:0] payload_t;
 
   logic clk = 1'b0;
@@ -19,6 +33,8 @@ module tb_ppl_fifo;
 
   bit in_taken = 1'b0;
   payload_t model[$];
+  int cycles_compared = 0;
+  int words_compared = 0;
 
   always #1 clk = !clk;
 
@@ -50,7 +66,11 @@ module tb_ppl_fifo;
       check(count == CountWidth'(model.size()), "fill level");
       check(out_valid == (model.size() != 0), "valid follows fill level");
       check(in_ready == (model.size() < Depth), "ready follows fill level");
-      if (out_valid && model.size() != 0) check(out_data == model[0], "head data");
+      cycles_compared++;
+      if (out_valid && model.size() != 0) begin
+        check(out_data == model[0], "head data");
+        if (out_ready && !flush) words_compared++;
+      end
       if (flush) model.delete();
       else begin
         if (out_valid && out_ready) void'(model.pop_front());
@@ -78,19 +98,19 @@ module tb_ppl_fifo;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
-    drive(4000, 50, 50);
-    drive(2000, 90, 20);
-    drive(2000, 20, 90);
+    drive(Balanced, 50, 50);
+    drive(Filling, 90, 20);
+    drive(Emptying, 20, 90);
 
     // reset with data inside
-    drive(200, 90, 10);
+    drive(BeforeReset, 90, 10);
     @(negedge clk);
     rst_n = 1'b0;
     in_valid = 1'b0;
     @(negedge clk);
     check(!out_valid && count == '0, "empty after reset");
     rst_n = 1'b1;
-    drive(3000, 60, 60);
+    drive(AfterReset, 60, 60);
 
     in_valid = 1'b0;
     out_ready = 1'b1;
@@ -98,6 +118,8 @@ module tb_ppl_fifo;
     repeat (Depth + 2) @(negedge clk);
     check(!out_valid && model.size() == 0, "drained at end");
 
+    $display("fifo: %0d cycles compared (%0d planned), %0d words compared (%0d planned)",
+             cycles_compared, CyclesPlanned, words_compared, WordsPlanned);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

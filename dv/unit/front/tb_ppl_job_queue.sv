@@ -4,6 +4,13 @@ module tb_ppl_job_queue;
   localparam int unsigned MaxCycles = 1_200_000;
   localparam longint AddrLimit = 64'd1 << 40;
 
+  // Planned counts: the directed jobs are 40 in long bursts, 48 single posts, 24 races of 12,
+  // 1 to 8 after a doorbell and 13 plus 65,535 overposted. The jobs of a random phase depend on
+  // the room in its ring and are planned as they are posted. The cycles of the fixed-length
+  // random runs (four small rings, read errors, big ring, final run) are planned as well.
+  localparam int DirectedPlanned = 40 + 48 + 24 * 12 + 36 + 13 + 65535;
+  localparam int RandomCyclesPlanned = 4 * 3000 + 6000 + 8000 + 2000;
+
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   ppl_regs_cfg_t cfg;
@@ -172,6 +179,18 @@ module tb_ppl_job_queue;
   // software breaks the posting rule on purpose
   bit overposted = 0;
 
+  // counts of the plan by phase, none taken in a phase cut by a reset
+  typedef enum int {
+    PhaseDirected,
+    PhaseRandom,
+    PhaseCut
+  } phase_e;
+  phase_e phase = PhaseDirected;
+  int directed_jobs = 0;
+  int random_jobs = 0;
+  int random_posted = 0;
+  int random_cycles = 0;
+
   function automatic int ring_size();
     return 1 << cfg.dring_log2;
   endfunction
@@ -181,6 +200,7 @@ module tb_ppl_job_queue;
       if (16'(posted - model_cons) >= 16'(ring_size())) break;
       ring[int'(posted)%ring_size()] = random_descriptor();
       posted++;
+      if (phase == PhaseRandom) random_posted++;
     end
     cfg.dring_prod = posted;
   endtask
@@ -370,6 +390,8 @@ module tb_ppl_job_queue;
                  e.job.dst_stride != 1))
               feature_jobs++;
           end
+          if (phase == PhaseDirected) directed_jobs++;
+          if (phase == PhaseRandom) random_jobs++;
         end
         reserved--;
         jobs_taken++;
@@ -453,10 +475,11 @@ module tb_ppl_job_queue;
     cfg.enable = 1'b1;
   endtask
 
-  task automatic run(int cycles_to_run, int post_percent);
+  task automatic run(int cycles_to_run, int post_percent, bit planned = 1);
     repeat (cycles_to_run) begin
       @(negedge clk);
       if ($urandom_range(99) < post_percent) post($urandom_range(1, 12));
+      if (planned && phase == PhaseRandom) random_cycles++;
     end
   endtask
 
@@ -500,10 +523,11 @@ module tb_ppl_job_queue;
     end
 
     // small rings with wrap and backpressure
+    phase = PhaseRandom;
     ready_percent = 60;
-    gap_percent   = 30;
-    latency_min   = 2;
-    latency_max   = 40;
+    gap_percent = 30;
+    latency_min = 2;
+    latency_max = 40;
     for (int log2 = 1; log2 <= 4; log2++) begin
       wait_drained();
       setup_ring(log2);
@@ -531,11 +555,12 @@ module tb_ppl_job_queue;
     // enable toggling
     setup_ring(7);
     for (int k = 0; k < 40; k++) begin
-      run($urandom_range(10, 100), 40);
+      run($urandom_range(10, 100), 40, 0);
       cfg.enable = !cfg.enable;
     end
     cfg.enable = 1'b1;
     wait_drained();
+    phase = PhaseDirected;
 
     // ENABLE cleared in the cycle of a fetch decision
     begin
@@ -633,6 +658,7 @@ module tb_ppl_job_queue;
     job_ready_percent = 70;
 
     // big ring, slow consumer
+    phase = PhaseRandom;
     setup_ring(12);
     job_ready_percent = 15;
     error_percent = 2;
@@ -642,6 +668,7 @@ module tb_ppl_job_queue;
     wait_drained();
 
     // reset in the middle of traffic
+    phase = PhaseCut;
     for (int k = 0; k < 5; k++) begin
       setup_ring($urandom_range(2, 8));
       error_percent = 3;
@@ -659,6 +686,7 @@ module tb_ppl_job_queue;
     end
     error_percent = 0;
     setup_ring(3);
+    phase = PhaseRandom;
     run(2000, 30);
     wait_drained();
 
@@ -674,6 +702,10 @@ module tb_ppl_job_queue;
     $display("codes 0:%0d 1:%0d 2:%0d 3:%0d 4:%0d 5:%0d 6:%0d, legal jobs with new features %0d",
              codes_seen[0], codes_seen[1], codes_seen[2], codes_seen[3], codes_seen[4],
              codes_seen[5], codes_seen[6], feature_jobs);
+    $display(
+        "job queue: %0d directed jobs compared (%0d planned), %0d random jobs compared (%0d planned), %0d random cycles run (%0d planned)",
+        directed_jobs, DirectedPlanned, random_jobs, random_posted, random_cycles,
+        RandomCyclesPlanned);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

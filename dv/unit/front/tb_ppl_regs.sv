@@ -2,6 +2,16 @@ module tb_ppl_regs;
   import ppl_pkg::*;
 
   localparam int unsigned MaxCycles = 400_000;
+  localparam int TrafficLength = 1500;
+  localparam int ResetRounds = 6;
+  localparam int AfterResetLength = 50;
+
+  // Planned counts: the accesses of the directed blocks in order (the last two reads follow
+  // every reset), and the random operations of the runs that are not cut by a reset. A random
+  // operation is a read, a write or both and plans one response.
+  localparam int DirectedPlanned = 21 + 23 + 28 + 20 + 27 + 168 + 30 + 18 + 2 * ResetRounds;
+  localparam int RandomPlanned = 2 * TrafficLength + ResetRounds * AfterResetLength;
+  localparam int ResponsesPlanned = DirectedPlanned + RandomPlanned;
 
   typedef enum int {
     AwFirst,
@@ -177,6 +187,11 @@ module tb_ppl_regs;
   logic [1:0] last_rresp, last_bresp;
   int dring_clears = 0;
   int cring_clears = 0;
+  int directed_accesses = 0;
+  int random_operations = 0;
+  int responses_compared = 0;
+  bit in_random = 0;
+  bit traffic_cut = 0;
 
   always @(posedge clk) begin
     count_cycle();
@@ -193,7 +208,10 @@ module tb_ppl_regs;
       if (w_taken) w_pending.push_back('{'0, req.w.data, req.w.strb});
       if (b_taken) begin
         check(b_expected.size() != 0, "B without a write");
-        if (b_expected.size() != 0) check(rsp.b_resp == b_expected.pop_front(), "B response");
+        if (b_expected.size() != 0) begin
+          check(rsp.b_resp == b_expected.pop_front(), "B response");
+          responses_compared++;
+        end
         last_bresp = rsp.b_resp;
         writes_done++;
       end
@@ -204,6 +222,7 @@ module tb_ppl_regs;
           e = r_expected.pop_front();
           check(rsp.r.resp == e.resp, "R response");
           check(rsp.r.data == e.data, $sformatf("R data %h expected %h", rsp.r.data, e.data));
+          responses_compared++;
         end
         last_rdata = rsp.r.data;
         last_rresp = rsp.r.resp;
@@ -315,6 +334,7 @@ module tb_ppl_regs;
       join
     endcase
     while (writes_done < target) @(negedge clk);
+    if (!in_random) directed_accesses++;
   endtask
 
   task automatic read(logic [11:0] addr, int max_gap = 2);
@@ -327,6 +347,7 @@ module tb_ppl_regs;
     req.ar_valid = 1'b0;
     req.ar = lite_ax_t'($urandom);
     while (reads_done < target) @(negedge clk);
+    if (!in_random) directed_accesses++;
   endtask
 
   // hardware side of the status port, left alone while a directed check drives it
@@ -383,6 +404,7 @@ module tb_ppl_regs;
     @(negedge clk);
     req.ar_valid = 1'b0;
     while (reads_done < target) @(negedge clk);
+    directed_accesses++;
   endtask
 
   localparam logic [11:0] Mapped[17] = '{
@@ -418,6 +440,7 @@ module tb_ppl_regs;
   endfunction
 
   task automatic random_traffic(int count);
+    in_random = 1;
     repeat (count) begin
       logic [11:0] addr = random_addr();
       logic [ 3:0] strb = ($urandom_range(3) == 0) ? 4'($urandom) : 4'hF;
@@ -434,7 +457,9 @@ module tb_ppl_regs;
       endcase
       if ($urandom_range(7) == 0) status.idle = !status.idle;
       status.busy = !status.idle && ($urandom_range(1) == 1);
+      if (!traffic_cut) random_operations++;
     end
+    in_random = 0;
   endtask
 
   task automatic apply_reset();
@@ -642,13 +667,14 @@ module tb_ppl_regs;
     // random traffic with hardware pulses
     pulse_percent = 20;
     ready_percent = 50;
-    random_traffic(1500);
+    random_traffic(TrafficLength);
     pulse_percent = 60;
     ready_percent = 90;
-    random_traffic(1500);
+    random_traffic(TrafficLength);
 
     // reset in the middle of traffic
-    for (int k = 0; k < 6; k++) begin
+    for (int k = 0; k < ResetRounds; k++) begin
+      traffic_cut = 1;
       fork
         begin
           random_traffic(1000);
@@ -658,10 +684,12 @@ module tb_ppl_regs;
         end
       join_any
       disable fork;
+      traffic_cut = 0;
+      in_random   = 0;
       apply_reset();
       read(12'h008, 0);
       read(12'h050, 0);
-      random_traffic(50);
+      random_traffic(AfterResetLength);
     end
 
     check(race_irq > 10, $sformatf("irq clear races hit (%0d)", race_irq));
@@ -669,6 +697,10 @@ module tb_ppl_regs;
     check(race_read_write > 10, $sformatf("read and write races hit (%0d)", race_read_write));
     $display("commits %0d, irq races %0d, first index races %0d, read-write races %0d", commits,
              race_irq, race_first_index, race_read_write);
+    $display(
+        "regs: %0d directed accesses closed (%0d planned), %0d random operations closed (%0d planned), %0d responses compared (%0d planned)",
+        directed_accesses, DirectedPlanned, random_operations, RandomPlanned, responses_compared,
+        ResponsesPlanned);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

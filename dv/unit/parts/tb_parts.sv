@@ -4,12 +4,29 @@ module tb_parts;
 
   localparam int Watchdog = 400000;
   localparam int PeakStages = 4;
+  localparam int RangeGroups = 3000;
+  localparam int RangeGroupsAfterReset = 2000;
+  localparam int Shifts = 4000;
+  localparam int PeakBeats = 4000;
+
+  // Planned counts: the groups, requests and beats driven outside the run cut by a reset. The
+  // passes and jobs that the stimulus closes in them are the plans of the ranges and peaks.
+  localparam int GroupsPlanned = RangeGroups + RangeGroupsAfterReset;
 
   logic clk = 1'b0;
   logic rst_ni = 1'b0;
   int   passed;
   int   failed;
   int   cycle;
+
+  bit   counted = 1'b1;
+  int   groups_driven = 0;
+  int   ranges_planned = 0;
+  int   ranges_compared = 0;
+  int   shifts_compared = 0;
+  int   beats_driven = 0;
+  int   peaks_planned = 0;
+  int   peaks_compared = 0;
 
   always #1 clk = ~clk;
 
@@ -186,8 +203,10 @@ module tb_parts;
           expected_queue.push_back(open_range);
           pending.push_back(cycle + RangeLatency);
           open = 1'b0;
+          if (counted) ranges_planned++;
         end
       end
+      if (counted && group < groups) groups_driven++;
       @(posedge clk);
       #0.1;
       if (range_valid_out) begin
@@ -196,6 +215,7 @@ module tb_parts;
           check(range_out == expected_queue[0], $sformatf(
                 "range %p, expected %p", range_out, expected_queue[0]));
           check(pending[0] == cycle, $sformatf("range latency, due at %0d", pending[0]));
+          if (counted) ranges_compared++;
           void'(expected_queue.pop_front());
           void'(pending.pop_front());
         end
@@ -247,6 +267,7 @@ module tb_parts;
         if (expected.size() > 0) begin
           check(int'(shift_out) == expected[0], $sformatf(
                 "shift %0d, expected %0d", shift_out, expected[0]));
+          shifts_compared++;
           void'(expected.pop_front());
         end
       end
@@ -291,8 +312,10 @@ module tb_parts;
           expected_queue.push_back(open_peak);
           pending.push_back(cycle + PeakStages + 1);
           open_peak = 0;
+          peaks_planned++;
         end
       end
+      if (beat < beats) beats_driven++;
       @(posedge clk);
       #0.1;
       if (peak_done) begin
@@ -301,6 +324,7 @@ module tb_parts;
           check(int'(peak_out) == expected_queue[0], $sformatf(
                 "peak %0d, expected %0d", peak_out, expected_queue[0]));
           check(pending[0] == cycle, $sformatf("peak latency, due at %0d", pending[0]));
+          peaks_compared++;
           void'(expected_queue.pop_front());
           void'(pending.pop_front());
         end
@@ -337,13 +361,14 @@ module tb_parts;
       check(!peak_done, "peak unit done after reset");
     end
 
-    run_range(3000);
+    run_range(RangeGroups);
     word_scale = 0;
-    run_shift(4000);
+    run_shift(Shifts);
     check(low_edges > 500, $sformatf("low edges of the output shift (%0d)", low_edges));
-    run_peak(4000);
+    run_peak(PeakBeats);
 
     // again from a fresh reset in the middle of a pass
+    counted = 1'b0;
     fork
       run_range(200);
       begin
@@ -352,9 +377,14 @@ module tb_parts;
       end
     join_any
     disable fork;
+    counted = 1'b1;
     reset_all();
-    run_range(2000);
+    run_range(RangeGroupsAfterReset);
 
+    $display(
+        "parts: %0d range groups driven (%0d planned), %0d ranges compared (%0d planned), %0d shifts compared (%0d planned), %0d peak beats driven (%0d planned), %0d peaks compared (%0d planned)",
+        groups_driven, GroupsPlanned, ranges_compared, ranges_planned, shifts_compared, Shifts,
+        beats_driven, PeakBeats, peaks_compared, peaks_planned);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -1,5 +1,9 @@
 PARTS_BUILD := $(BUILD)/parts
 PARTS_SEEDS := 1 2
+
+# the count line of the testbench, every item of it held exactly to its plan
+PARTS_ITEMS := range groups driven,ranges compared,shifts compared,peak beats driven,peaks compared
+
 PARTS_SOURCES := \
   rtl/ppl_pkg.sv \
   rtl/ppl_bfp_range.sv \
@@ -19,6 +23,7 @@ test-parts:
 	    $(call cov_file,parts_$$seed) > $$log 2>&1; \
 	  status=$$?; \
 	  grep -v '^- ' $$log; \
+	  awk -v name=parts -v items='$(PARTS_ITEMS)' -v exact='$(PARTS_ITEMS)' -f dv/unit/result.awk $$log || exit 1; \
 	  test $$status -eq 0 || exit 1; \
 	  grep -v '^- ' $$log | tail -n 1 | grep -Eq '^[1-9][0-9]* passed, 0 failed$$' || exit 1; \
 	done
