@@ -5,7 +5,8 @@ module ppl_dma_split
     localparam int unsigned BeatAddrWidth = AddrWidth - BeatShift,
     localparam int unsigned LaneShift = $clog2(BeatSamples),
     localparam int unsigned WordAddrWidth = AddrWidth - BeatShift + LaneShift,
-    localparam int unsigned LeftWidth = DmaBeatsWidth + LaneShift
+    localparam int unsigned LeftWidth = DmaBeatsWidth + LaneShift,
+    localparam int unsigned LenWidth = 8
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -19,12 +20,12 @@ module ppl_dma_split
 
     // next burst
     output logic [BeatAddrWidth-1:0] beat_addr_o,
-    output logic [              7:0] len_o,
+    output logic [     LenWidth-1:0] len_o,
     output logic                     last_o,
 
     // stride class for the lane steering, wide means one sample per bus beat
-    output logic       wide_o,
-    output logic [1:0] step_o
+    output logic                 wide_o,
+    output logic [LaneShift-1:0] step_o
 );
 
   localparam int unsigned PageBytes = 256;
@@ -38,7 +39,8 @@ module ppl_dma_split
   logic [  StrideWidth-1:0] stride_q;
   logic                     single_q;
   logic                     wide_q;
-  logic [              1:0] step_q;
+  logic [    LaneShift-1:0] step_q;
+  logic [    RoomWidth-1:0] room_q;
 
   logic [    LeftWidth-1:0] request_beats;
   logic [    LeftWidth-1:0] request_left;
@@ -46,7 +48,7 @@ module ppl_dma_split
 
   logic [BeatAddrWidth-1:0] beat_addr;
   logic [PageBeatWidth-1:0] page_offset;
-  logic [    RoomWidth-1:0] room;
+  logic [    RoomWidth-1:0] request_room;
   logic                     page_last;
   logic [PageBeatWidth-1:0] tail_len;
   logic [PageBeatWidth-1:0] page_len;
@@ -60,8 +62,8 @@ module ppl_dma_split
 
   always_comb begin
     unique case (stride_i[LaneShift:0])
-      3'd2: request_left = request_beats << 1;
-      3'd3: request_left = request_beats + (request_beats << 1);
+      (LaneShift + 1)'(2): request_left = request_beats << 1;
+      (LaneShift + 1)'(3): request_left = request_beats + (request_beats << 1);
       default: request_left = request_beats;
     endcase
     if (request_single || (stride_i == SpanStrides)) begin
@@ -73,26 +75,38 @@ module ppl_dma_split
     if (!rst_ni) begin
       single_q <= 1'b0;
       wide_q   <= 1'b0;
-      step_q   <= 2'd1;
+      step_q   <= LaneShift'(1);
     end else if (load_i) begin
       single_q <= request_single;
       wide_q   <= (stride_i >= SpanStrides);
-      step_q   <= (stride_i == '0) ? 2'd1 : stride_i[1:0];
+      step_q   <= (stride_i == '0) ? LaneShift'(1) : stride_i[LaneShift-1:0];
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (load_i) begin
+  // room left in the first page
+  // The room is registered beside the address to keep the page split at one compare or
+  // subtract. Single-beat advances leave it stale because only span bursts read it.
+  assign request_room = PageBeats - RoomWidth'(base_i[PageBeatWidth-1:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_addr_q <= '0;
+      left_q      <= '0;
+      stride_q    <= '0;
+      room_q      <= PageBeats;
+    end else if (load_i) begin
       word_addr_q <= {base_i, LaneShift'(0)};
       left_q      <= request_left;
       stride_q    <= stride_i;
+      room_q      <= request_room;
     end else if (advance_i) begin
       if (single_q) begin
         word_addr_q <= word_addr_q + WordAddrWidth'(stride_q);
         left_q      <= left_q - 1'b1;
       end else begin
         word_addr_q <= {next_page, LaneShift'(0)};
-        left_q      <= left_q - LeftWidth'(room);
+        left_q      <= left_q - LeftWidth'(room_q);
+        room_q      <= PageBeats;
       end
     end
   end
@@ -100,14 +114,13 @@ module ppl_dma_split
   // page split of span bursts
   assign beat_addr = word_addr_q[WordAddrWidth-1:LaneShift];
   assign page_offset = beat_addr[PageBeatWidth-1:0];
-  assign room = PageBeats - RoomWidth'(page_offset);
-  assign page_last = (left_q <= LeftWidth'(room));
+  assign page_last = (left_q <= LeftWidth'(room_q));
   assign tail_len = left_q[PageBeatWidth-1:0] - 1'b1;
   assign page_len = ~page_offset;
   assign next_page = {beat_addr[BeatAddrWidth-1:PageBeatWidth] + 1'b1, PageBeatWidth'(0)};
 
   assign beat_addr_o = beat_addr;
-  assign len_o = single_q ? 8'd0 : 8'(page_last ? tail_len : page_len);
+  assign len_o = single_q ? '0 : LenWidth'(page_last ? tail_len : page_len);
   assign last_o = single_q ? (left_q == LeftWidth'(1)) : page_last;
   assign wide_o = wide_q;
   assign step_o = step_q;
@@ -123,6 +136,21 @@ module ppl_dma_split
 
   a_advance_within_transfer :
   assert property (@(posedge clk_i) disable iff (!rst_ni) advance_i && !load_i |-> left_q != '0);
+
+  a_room_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !single_q |-> room_q == PageBeats - RoomWidth'(page_offset));
+
+  a_span_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !single_q |-> word_addr_q[LaneShift-1:0] == '0);
+
+  a_span_in_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !single_q && left_q != '0 |-> int'(page_offset) + int'(len_o) < int'(PageBeats));
+
+  a_single_len :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) single_q |-> len_o == '0);
 `endif
 
 endmodule

@@ -42,14 +42,22 @@ module ppl_dma_write
   localparam int unsigned LaneWidth = DataWidth / BeatSamples;
   localparam int unsigned LaneBytes = StrobeWidth / BeatSamples;
   localparam int unsigned LaneIndexWidth = $clog2(BeatSamples);
+  localparam int unsigned LenWidth = 8;
+  localparam int unsigned CacheWidth = 4;
   localparam int unsigned RecordsWidth = $clog2(MaxWrites + 2);
   localparam logic [RecordsWidth-1:0] FullRecords = RecordsWidth'(MaxWrites);
-  localparam logic [3:0] CacheBufferable = 4'b0011;
+  localparam logic [CacheWidth-1:0] CacheBufferable = CacheWidth'('b0011);
 
   typedef logic [ClientWidth-1:0] client_t;
   typedef logic [LaneIndexWidth-1:0] lane_t;
   typedef logic [BeatSamples-1:0][LaneWidth-1:0] beat_t;
   typedef logic [BeatSamples-1:0][LaneBytes-1:0] strobe_t;
+
+  // word of a span, as a bus beat of the span and a lane of that beat
+  typedef struct packed {
+    lane_t part;
+    lane_t lane;
+  } span_word_t;
 
   typedef struct packed {
     logic [BurstLenWidth-1:0] len;
@@ -76,16 +84,16 @@ module ppl_dma_write
 
   // next burst
   logic          [BeatAddrWidth-1:0] split_addr;
-  logic          [              7:0] split_len;
+  logic          [     LenWidth-1:0] split_len;
   logic                              split_last;
   logic                              split_wide;
-  logic          [              1:0] split_step;
+  lane_t                             split_step;
 
   // address channel
   logic                              issue;
   logic                              aw_valid_q;
   logic          [BeatAddrWidth-1:0] aw_beat_addr_q;
-  logic          [              7:0] aw_len_q;
+  logic          [     LenWidth-1:0] aw_len_q;
 
   // data channel
   burst_t                            burst_in;
@@ -101,7 +109,12 @@ module ppl_dma_write
   logic                              w_free;
   logic                              w_load;
   logic                              w_valid_q;
-  axi_w_t                            w_q;
+  beat_t                             w_data_q;
+  strobe_t                           w_strobe_q;
+  logic                              w_last_q;
+  logic          [  StrideWidth-1:0] accept_stride;
+  lane_t                             accept_step;
+  span_word_t    [  BeatSamples-1:0] lane_word_q;
   beat_t                             client_lanes;
   strobe_t                           client_strobes;
   beat_t                             bus_lanes;
@@ -169,8 +182,10 @@ module ppl_dma_write
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+    end else if (accept) begin
       tag_q <= req_i[accept_client].tag;
     end
   end
@@ -207,8 +222,11 @@ module ppl_dma_write
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_beat_addr_q <= '0;
+      aw_len_q       <= '0;
+    end else if (issue) begin
       aw_beat_addr_q <= split_addr;
       aw_len_q       <= split_len;
     end
@@ -283,27 +301,42 @@ module ppl_dma_write
   assign part_last = (part_q == last_part);
   assign burst_end = (w_beat_q == burst_head.len);
 
-  // lane steering
+  // lane words of a transfer
   // Sample j of the client beat sits at word j * stride of the beat's span. Part i of a wide
-  // beat carries sample i alone, at lane i * stride modulo 4.
-  assign client_lanes = data_i[client_q].data;
+  // beat carries sample i alone, at lane i * stride modulo 4. The words are registered with
+  // the split's step, from the same rule, so that the steering does no arithmetic.
+  assign accept_stride = req_i[accept_client].stride;
+  assign accept_step = (accept_stride == '0) ? lane_t'(1) : accept_stride[LaneIndexWidth-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int j = 0; j < BeatSamples; j++) begin
+        lane_word_q[j] <= span_word_t'(j);
+      end
+    end else if (accept) begin
+      for (int j = 0; j < BeatSamples; j++) begin
+        lane_word_q[j] <= span_word_t'(j) * span_word_t'(accept_step);
+      end
+    end
+  end
+
+  // lane steering
+  assign client_lanes   = data_i[client_q].data;
   assign client_strobes = data_i[client_q].strb;
 
   always_comb begin
     bus_lanes   = '0;
     bus_strobes = '0;
     for (int j = 0; j < BeatSamples; j++) begin
-      logic [LaneIndexWidth+1:0] word;
       logic selected;
-      word = (LaneIndexWidth + 2)'(j) * (LaneIndexWidth + 2)'(split_step);
       if (split_wide) begin
         selected = (lane_t'(j) == part_q);
       end else begin
-        selected = (word[LaneIndexWidth+1:LaneIndexWidth] == part_q);
+        selected = (lane_word_q[j].part == part_q);
       end
       if (selected) begin
-        bus_lanes[word[LaneIndexWidth-1:0]]   = client_lanes[j];
-        bus_strobes[word[LaneIndexWidth-1:0]] = client_strobes[j];
+        bus_lanes[lane_word_q[j].lane]   = client_lanes[j];
+        bus_strobes[lane_word_q[j].lane] = client_strobes[j];
       end
     end
   end
@@ -324,6 +357,7 @@ module ppl_dma_write
       w_valid_q <= 1'b0;
       w_beat_q  <= '0;
       part_q    <= '0;
+      w_last_q  <= 1'b0;
     end else begin
       if (w_load) begin
         w_valid_q <= 1'b1;
@@ -333,20 +367,22 @@ module ppl_dma_write
       if (w_load) begin
         w_beat_q <= burst_end ? '0 : w_beat_q + 1'b1;
         part_q   <= part_last ? '0 : part_q + 1'b1;
+        w_last_q <= burst_end;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (w_load) begin
-      w_q.data <= bus_lanes;
-      w_q.strb <= bus_strobes;
-      w_q.last <= burst_end;
+      w_data_q   <= bus_lanes;
+      w_strobe_q <= bus_strobes;
     end
   end
 
   assign w_valid_o = w_valid_q;
-  assign w_o = w_q;
+  assign w_o.data = w_data_q;
+  assign w_o.strb = w_strobe_q;
+  assign w_o.last = w_last_q;
 
   // write responses
   assign b_ready_o = record_valid;
@@ -370,8 +406,10 @@ module ppl_dma_write
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (b_beat && record_head.last) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= '0;
+    end else if (b_beat && record_head.last) begin
       done_q.error <= error_q || b_error;
       done_q.tag   <= record_head.tag;
     end
@@ -418,7 +456,7 @@ module ppl_dma_write
 
   a_aw_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aw_valid_o |-> (aw_o.len[7:4] == '0) && ({1'b0, aw_o.addr[7:4]} + {1'b0, aw_o.len[3:0]} <= 5'd15));
+      aw_valid_o |-> int'(aw_o.addr[BeatShift+:BurstLenWidth]) + int'(aw_o.len) < MaxBurstBeats);
 
   a_client_last_agrees :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -433,7 +471,13 @@ module ppl_dma_write
 
   a_w_strobed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      w_load && (split_wide || split_step != 2'd1) |-> bus_strobes != '0);
+      w_load && (split_wide || split_step != lane_t'(1)) |-> bus_strobes != '0);
+
+  for (genvar j = 0; j < BeatSamples; j++) begin : g_lane_checks
+    a_lane_word_agrees :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_word_q[j] == span_word_t'(j * split_step));
+  end
 
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> record_valid);
