@@ -60,6 +60,8 @@ TOP_CASES := \
 	reset:311 \
 	in_place:141 \
 	overlap_inputs:151 \
+	twin_error:152 \
+	interleaved_outputs:153 \
 	status_race:161 \
 	ring_indices:162 \
 	ring_wrap:171 \

@@ -502,6 +502,17 @@ class ppl_tb_job;
     return 1;
   endfunction
 
+  // strobes set on exactly this job's samples in every beat of an output burst
+  function bit strobes_fit(longint unsigned addr, int unsigned len,
+                           logic [StrobeWidth-1:0] strb[$]);
+    int unsigned k;
+    if (strb.size() != len + 1) return 0;
+    for (int unsigned beat = 0; beat <= len; beat++)
+    for (int unsigned lane = 0; lane < 4; lane++)
+    if ((strb[beat][4*lane+:4] != 0) != dst_sample_at(addr + 16 * beat + 4 * lane, k)) return 0;
+    return 1;
+  endfunction
+
   function bit shares_output_word(ppl_tb_job other);
     ppl_tb_job   fewer = (span_size() <= other.span_size()) ? this : other;
     ppl_tb_job   more = (fewer == this) ? other : this;
@@ -550,10 +561,6 @@ class ppl_tb_job;
 
   function bit may_write();
     return may_read() && !load_error;
-  endfunction
-
-  function bit owes_output();
-    return may_write() && !abandoned && !completed && out_aw_beats < out_beats();
   endfunction
 
   // client beats of a load or an output at the given stride

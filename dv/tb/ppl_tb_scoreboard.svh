@@ -75,6 +75,53 @@ class ppl_tb_reading;
   endfunction
 endclass
 
+// One way to give the output AWs whose data has not arrived yet to jobs. Outputs that share
+// no word can have the same next burst, so such an AW keeps one reading per job until the
+// strobes of its data or a later AW rule the others out.
+class ppl_tb_write_reading;
+  int owners[$];
+  longint unsigned next_write[int unsigned];
+  int unsigned next_sample[int unsigned];
+  int unsigned aw_beats[int unsigned];
+
+  function ppl_tb_write_reading copy();
+    ppl_tb_write_reading clone = new();
+    clone.owners = owners;
+    clone.next_write = next_write;
+    clone.next_sample = next_sample;
+    clone.aw_beats = aw_beats;
+    return clone;
+  endfunction
+
+  function longint unsigned write_of(ppl_tb_job job);
+    return next_write.exists(job.serial) ? next_write[job.serial] : job.next_write;
+  endfunction
+
+  function int unsigned sample_of(ppl_tb_job job);
+    return next_sample.exists(job.serial) ? next_sample[job.serial] : job.next_write_sample;
+  endfunction
+
+  function int unsigned beats_of(ppl_tb_job job);
+    return aw_beats.exists(job.serial) ? aw_beats[job.serial] : job.out_aw_beats;
+  endfunction
+
+  function void take(ppl_tb_job job, longint unsigned addr, int unsigned len);
+    int unsigned serial = job.serial;
+    next_sample[serial] = sample_of(job) + 1;
+    aw_beats[serial] = beats_of(job) + len + 1;
+    next_write[serial] = addr + 16 * longint'(len + 1);
+    owners.push_back(int'(serial));
+  endfunction
+
+  function void settle();
+    next_write.delete();
+    next_sample.delete();
+    aw_beats.delete();
+  endfunction
+endclass
+
+typedef ppl_tb_job ppl_tb_job_q[$];
+
 class ppl_tb_scoreboard;
   // readings kept at most, the least preferred dropped first
   localparam int unsigned ReadingLimit = 32;
@@ -121,10 +168,21 @@ class ppl_tb_scoreboard;
   int unsigned ordered_writes;
   int unsigned contested_writes;
 
+  // output AWs still without a job, oldest first, and the readings of them
+  longint unsigned open_addr[$];
+  int unsigned open_len[$];
+  longint unsigned open_presented[$];
+  ppl_tb_write_reading write_readings[$];
+  int unsigned interleaved_writes;
+  int unsigned write_readings_dropped;
+  int unsigned most_write_readings = 1;
+
   function new(longint unsigned seed);
     ppl_tb_reading start = new();
+    ppl_tb_write_reading first_write = new();
     this.seed = seed;
     readings.push_back(start);
+    write_readings.push_back(first_write);
   endfunction
 
   function void clear_rings(longint unsigned dring_base, int unsigned dring_log2,
@@ -147,10 +205,16 @@ class ppl_tb_scoreboard;
 
   function void on_reset();
     ppl_tb_reading start = new();
+    ppl_tb_write_reading first_write = new();
     foreach (all_jobs[k]) if (!all_jobs[k].completed) all_jobs[k].abandoned = 1;
     record_pending.delete();
     data_owner.delete();
     response_owner.delete();
+    open_addr.delete();
+    open_len.delete();
+    open_presented.delete();
+    write_readings.delete();
+    write_readings.push_back(first_write);
     read_is_fetch.delete();
     read_beats_left.delete();
     loaders.delete();
@@ -268,9 +332,9 @@ class ppl_tb_scoreboard;
   endfunction
 
   // Each reading gives the burst to every job whose next load burst it is and that may
-  // present it. Jobs whose loads are identical from here on are interchangeable, so only
-  // the earliest of them takes it. Readings are kept in order of preference, the earliest
-  // job first.
+  // present it. Twins, whose loads are identical from here on, each take it in a reading of
+  // their own, because an R error, an output AW or a record can still tell them apart.
+  // Readings are kept in order of preference, the earliest job first.
   function void attribute_load(longint unsigned addr, int unsigned len, longint unsigned presented);
     ppl_tb_reading next[$];
     bit seen[string];
@@ -300,7 +364,7 @@ class ppl_tb_scoreboard;
             twin = 1;
           if (takers.size() > 0) shared = 1;
           if (twin) twins = 1;
-          else takers.push_back(job);
+          takers.push_back(job);
         end
         foreach (takers[t]) begin
           ppl_tb_reading branch = (takers.size() == 1) ? reading : reading.copy();
@@ -415,35 +479,43 @@ class ppl_tb_scoreboard;
   endfunction
 
   // The first output AW of a job comes after every R beat of its own load and of every
-  // earlier job's load. A load cut short by an R error ends with the bursts it issued.
-  function void check_first_write(ppl_tb_job writer);
+  // earlier job's load. A load cut short by an R error ends with the bursts it issued, and
+  // its own job writes no output.
+  function void check_first_write(ppl_tb_job writer, longint unsigned presented);
     bit keep[$];
     string why = "";
     first_writes_checked++;
     foreach (readings[r]) begin
       ppl_tb_reading reading = readings[r];
       string broken = "";
-      foreach (loaders[l]) begin
-        ppl_tb_job loader = loaders[l];
-        int unsigned serial = loader.serial;
-        int unsigned beats = reading.beats_of(serial);
-        bit failed = reading.failed_at.exists(serial);
-        int unsigned due = failed ? reading.issued[serial] : loader.in_beats();
-        if (serial > writer.serial || !loader.may_read()) continue;
-        if (beats == due && reading.last_beat[serial] < aw_presented) continue;
+      if (reading.failed_at.exists(writer.serial))
         broken = $sformatf(
-            "%s: first output AW presented in cycle %0d with %0d of %0d R beats of the load of %s taken, the last in cycle %0d",
+            "%s: output AW presented in cycle %0d after an R error in its load",
             writer.describe(),
-            aw_presented,
-            beats,
-            due,
-            loader.describe(),
-            reading.last_beat.exists(
-                serial
-            ) ? reading.last_beat[serial] : 0
+            presented
         );
-        break;
-      end
+      else
+        foreach (loaders[l]) begin
+          ppl_tb_job loader = loaders[l];
+          int unsigned serial = loader.serial;
+          int unsigned beats = reading.beats_of(serial);
+          bit failed = reading.failed_at.exists(serial);
+          int unsigned due = failed ? reading.issued[serial] : loader.in_beats();
+          if (serial > writer.serial || !loader.may_read()) continue;
+          if (beats == due && reading.last_beat[serial] < presented) continue;
+          broken = $sformatf(
+              "%s: first output AW presented in cycle %0d with %0d of %0d R beats of the load of %s taken, the last in cycle %0d",
+              writer.describe(),
+              presented,
+              beats,
+              due,
+              loader.describe(),
+              reading.last_beat.exists(
+                  serial
+              ) ? reading.last_beat[serial] : 0
+          );
+          break;
+        end
       if (why == "") why = broken;
       keep.push_back(broken == "");
     end
@@ -511,7 +583,6 @@ class ppl_tb_scoreboard;
   endfunction
 
   function void on_aw(longint unsigned addr, int unsigned len, longint unsigned cycle);
-    longint unsigned high = addr + 16 * longint'(len + 1);
     ppl_tb_job job;
     if (addr >= cring_base && addr < cring_end()) begin
       int unsigned slot = int'((addr - cring_base) >> 4);
@@ -546,19 +617,56 @@ class ppl_tb_scoreboard;
       return;
     end
 
-    job = output_owner(addr, len);
+    attribute_write(addr, len);
+  endfunction
+
+  function void commit_write(int owner, longint unsigned addr, int unsigned len,
+                             longint unsigned presented);
+    ppl_tb_job job = (owner < 0) ? null : all_jobs[owner];
     data_owner.push_back(job);
     if (job == null) return;
-    if (job.out_aw_beats == 0) check_first_write(job);
+    if (job.out_aw_beats == 0) check_first_write(job, presented);
     check_write(job, addr, len);
     if (job.output_predecessors.size() > 0) ordered_writes++;
-    job.next_write = high;
+    job.next_write = addr + 16 * longint'(len + 1);
     job.next_write_sample++;
     job.out_aw_beats += len + 1;
   endfunction
 
-  function void check_write(ppl_tb_job job, longint unsigned addr, int unsigned len);
+  // AWs that every reading gives to the same job are final, in AW order
+  function void commit_writes();
+    while (open_addr.size() > 0) begin
+      int owner = write_readings[0].owners[0];
+      bit agreed = 1;
+      foreach (write_readings[r]) if (write_readings[r].owners[0] != owner) agreed = 0;
+      if (!agreed) break;
+      foreach (write_readings[r]) void'(write_readings[r].owners.pop_front());
+      commit_write(owner, open_addr.pop_front(), open_len.pop_front(), open_presented.pop_front());
+    end
+    if (open_addr.size() == 0) write_readings[0].settle();
+  endfunction
+
+  // the strobes of the oldest open AW show whose samples it carries
+  function void settle_write(logic [StrobeWidth-1:0] strb[$]);
+    ppl_tb_write_reading kept[$];
+    foreach (write_readings[r]) begin
+      int owner = write_readings[r].owners[0];
+      if (owner >= 0 && all_jobs[owner].strobes_fit(open_addr[0], open_len[0], strb))
+        kept.push_back(write_readings[r]);
+    end
+
+    // with no fit the first reading stands, and the strobe checks report it
+    if (kept.size() == 0) kept.push_back(write_readings[0]);
+    write_readings = kept;
+    commit_writes();
+  endfunction
+
+  // against the committed state, or against a reading's for a burst no reading explains
+  function void check_write(ppl_tb_job job, longint unsigned addr, int unsigned len,
+                            ppl_tb_write_reading reading = null);
     longint unsigned high = addr + 16 * longint'(len + 1);
+    longint unsigned expected = (reading == null) ? job.next_write : reading.write_of(job);
+    int unsigned sample = (reading == null) ? job.next_write_sample : reading.sample_of(job);
     if (high > job.dst_end() || addr < job.dst_low())
       ppl_tb_log::error(
           $sformatf(
@@ -570,13 +678,7 @@ class ppl_tb_scoreboard;
     if (job.record_written)
       ppl_tb_log::error($sformatf("%s: output written after its record", job.describe()));
     if (!burst_in_order(
-            addr,
-            len,
-            job.desc.dst_stride,
-            job.next_write,
-            job.dst_end(),
-            job.dst_sample_addr(
-                job.next_write_sample)
+            addr, len, job.desc.dst_stride, expected, job.dst_end(), job.dst_sample_addr(sample)
         ))
       ppl_tb_log::error($sformatf(
                         "%s: write burst 0x%010h len %0d, expected the one at 0x%010h",
@@ -584,65 +686,109 @@ class ppl_tb_scoreboard;
                         addr,
                         len,
                         (job.desc.dst_stride >= 5) ? job.dst_sample_addr(
-                            job.next_write_sample
-                        ) : job.next_write
+                            sample
+                        ) : expected
                         ));
   endfunction
 
-  function longint unsigned next_write_addr(ppl_tb_job job);
-    if (job.desc.dst_stride >= 5) return job.dst_sample_addr(job.next_write_sample) & ~longint'(15);
-    return job.next_write;
+  function longint unsigned next_write_addr(ppl_tb_write_reading reading, ppl_tb_job job);
+    if (job.desc.dst_stride >= 5)
+      return job.dst_sample_addr(reading.sample_of(job)) & ~longint'(15);
+    return reading.write_of(job);
   endfunction
 
-  function bit next_write_is(ppl_tb_job job, longint unsigned addr, int unsigned len);
-    return burst_in_order(
-        addr,
-        len,
-        job.desc.dst_stride,
-        job.next_write,
-        job.dst_end(),
-        job.dst_sample_addr(
-            job.next_write_sample)
-    );
+  // whether some reading lets the job's load end without an R error
+  function bit load_may_pass(ppl_tb_job job);
+    if (!job.may_read()) return 0;
+    foreach (readings[r]) if (!readings[r].failed_at.exists(job.serial)) return 1;
+    return 0;
+  endfunction
+
+  function bit owes_in(ppl_tb_write_reading reading, ppl_tb_job job);
+    if (job.abandoned || job.completed || !job.may_read()) return 0;
+    return reading.beats_of(job) < job.out_beats() && load_may_pass(job);
+  endfunction
+
+  function ppl_tb_job_q claimants_in(ppl_tb_write_reading reading, longint unsigned addr,
+                                     int unsigned len);
+    ppl_tb_job_q claimants;
+    foreach (all_jobs[k]) begin
+      ppl_tb_job job = all_jobs[k];
+      if (!owes_in(reading, job)) continue;
+      if (burst_in_order(
+              addr,
+              len,
+              job.desc.dst_stride,
+              reading.write_of(
+                  job
+              ),
+              job.dst_end(),
+              job.dst_sample_addr(
+                  reading.sample_of(job))
+          ))
+        claimants.push_back(job);
+    end
+    return claimants;
   endfunction
 
   // an earlier job that still owes output over one of this job's samples
-  function ppl_tb_job output_blocker(ppl_tb_job job);
+  function ppl_tb_job output_blocker(ppl_tb_write_reading reading, ppl_tb_job job);
     foreach (job.output_predecessors[p])
-    if (job.output_predecessors[p].owes_output()) return job.output_predecessors[p];
+    if (owes_in(reading, job.output_predecessors[p])) return job.output_predecessors[p];
     return null;
   endfunction
 
   // A burst can belong only to a job whose next output burst it is exactly. Overlapping
   // outputs are written in job order, so a claimant that shares a sample word with an
-  // earlier job still owing bursts cannot own it. Exactly one claimant must remain.
-  function ppl_tb_job output_owner(longint unsigned addr, int unsigned len);
-    ppl_tb_job claimants[$];
-    ppl_tb_job free[$];
+  // earlier job still owing bursts cannot own it. Claimants that share no word are not
+  // ordered, and each takes the burst in a reading of its own.
+  function void attribute_write(longint unsigned addr, int unsigned len);
+    ppl_tb_write_reading next[$];
+    ppl_tb_job_q claimants;
     ppl_tb_job blocker;
-    foreach (all_jobs[k])
-    if (all_jobs[k].owes_output() && next_write_is(all_jobs[k], addr, len))
-      claimants.push_back(all_jobs[k]);
-    foreach (claimants[c]) if (output_blocker(claimants[c]) == null) free.push_back(claimants[c]);
-    if (claimants.size() > 1) contested_writes++;
+    bit contested = 0;
+    bit interleaved = 0;
 
+    foreach (write_readings[r]) begin
+      ppl_tb_write_reading reading = write_readings[r];
+      ppl_tb_job free[$];
+      claimants = claimants_in(reading, addr, len);
+      foreach (claimants[c])
+      if (output_blocker(reading, claimants[c]) == null) free.push_back(claimants[c]);
+      if (claimants.size() > 1) contested = 1;
+      if (free.size() > 1) interleaved = 1;
+      foreach (free[f]) begin
+        ppl_tb_write_reading branch = (free.size() == 1) ? reading : reading.copy();
+        branch.take(free[f], addr, len);
+        next.push_back(branch);
+      end
+    end
+    if (contested) contested_writes++;
+    if (interleaved) interleaved_writes++;
+    open_addr.push_back(addr);
+    open_len.push_back(len);
+    open_presented.push_back(aw_presented);
+
+    if (next.size() > 0) begin
+      if (next.size() > most_write_readings) most_write_readings = next.size();
+      if (next.size() > ReadingLimit) begin
+        write_readings_dropped += next.size() - ReadingLimit;
+        next = next[0:ReadingLimit-1];
+      end
+      write_readings = next;
+      commit_writes();
+      return;
+    end
+
+    // no reading explains the burst, so the first one says why
+    claimants = claimants_in(write_readings[0], addr, len);
     if (claimants.size() == 0) begin
       report_stray(addr, len);
-      return null;
+      foreach (write_readings[r]) write_readings[r].owners.push_back(-1);
+      commit_writes();
+      return;
     end
-    if (free.size() > 1) begin
-      ppl_tb_log::error($sformatf(
-                        "write burst 0x%010h len %0d is the next output burst of both %s and %s, which share no output word, so its job is ambiguous",
-                        addr,
-                        len,
-                        free[0].describe(),
-                        free[1].describe()
-                        ));
-      return null;
-    end
-    if (free.size() == 1) return free[0];
-
-    blocker = output_blocker(claimants[0]);
+    blocker = output_blocker(write_readings[0], claimants[0]);
     ppl_tb_log::error($sformatf(
                       "%s: write burst 0x%010h len %0d presented while %s, whose output it overlaps, still owes the burst at 0x%010h",
                       claimants[0].describe(),
@@ -650,10 +796,12 @@ class ppl_tb_scoreboard;
                       len,
                       blocker.describe(),
                       next_write_addr(
-                          blocker
+                          write_readings[0], blocker
                       )
                       ));
-    return claimants[0];
+    write_readings = write_readings[0:0];
+    write_readings[0].take(claimants[0], addr, len);
+    commit_writes();
   endfunction
 
   // no job claims the burst, so the job whose span holds it says why
@@ -664,7 +812,7 @@ class ppl_tb_scoreboard;
           $sformatf("write of 0x%010h len %0d outside every ring and active output", addr, len));
       return;
     end
-    check_write(job, addr, len);
+    check_write(job, addr, len, write_readings[0]);
   endfunction
 
   function void on_b(longint unsigned addr, int unsigned len, logic [1:0] resp,
@@ -692,6 +840,7 @@ class ppl_tb_scoreboard;
     bit record = addr >= cring_base && addr < cring_end();
     ppl_tb_job job = null;
     if (!record) begin
+      if (data_owner.size() == 0 && open_addr.size() > 0) settle_write(strb);
       if (data_owner.size() != 0) job = data_owner.pop_front();
       response_owner.push_back(job);
     end

@@ -37,6 +37,8 @@ package ppl_tests_pkg;
   `include "ppl_test_read_update.svh"
   `include "ppl_test_reg_lanes.svh"
   `include "ppl_test_driver_indices.svh"
+  `include "ppl_test_twin_error.svh"
+  `include "ppl_test_interleaved_outputs.svh"
 
   function automatic ppl_tb_test create(string name, ppl_tb_env env);
     ppl_test_fft_sizes fft_sizes;
@@ -74,6 +76,8 @@ package ppl_tests_pkg;
     ppl_test_reg_lanes reg_lanes;
     ppl_test_overlap_inputs overlap_inputs;
     ppl_test_driver_indices driver_indices;
+    ppl_test_twin_error twin_error;
+    ppl_test_interleaved_outputs interleaved_outputs;
     case (name)
       "fft_sizes": begin
         fft_sizes = new(env);
@@ -214,6 +218,14 @@ package ppl_tests_pkg;
       "driver_indices": begin
         driver_indices = new(env);
         return driver_indices;
+      end
+      "twin_error": begin
+        twin_error = new(env);
+        return twin_error;
+      end
+      "interleaved_outputs": begin
+        interleaved_outputs = new(env);
+        return interleaved_outputs;
       end
       default: return null;
     endcase
