@@ -28,14 +28,18 @@ module ppl_drain_index
   localparam int unsigned Levels = $clog2(Terms);
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned CreditWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned Log2Width = $bits(plan_i.n2_log2);
+  localparam int unsigned FirstWidth = $bits(plan_i.first_log2);
+  localparam int unsigned Count3Width = $bits(plan_i.p3);
+  localparam int unsigned Count5Width = $bits(plan_i.p5);
 
   typedef ppl_digits3_t digits3_t;
   typedef ppl_digits5_t digits5_t;
 
   // what a beat carries beside its storage indices
   typedef struct packed {
-    logic [3:0] n2_log2;
-    logic [1:0] first_log2;
+    logic [Log2Width-1:0] n2_log2;
+    logic [FirstWidth-1:0] first_log2;
     logic [ContextWidth-1:0] context_id;
     logic last;
   } beat_tag_t;
@@ -48,10 +52,10 @@ module ppl_drain_index
 
   // the fields of the plan that the counters and the tree read
   typedef struct packed {
-    logic [3:0] n2_log2;
-    logic [1:0] first_log2;
-    logic [2:0] p3;
-    logic [1:0] p5;
+    logic [Log2Width-1:0] n2_log2;
+    logic [FirstWidth-1:0] first_log2;
+    logic [Count3Width-1:0] p3;
+    logic [Count5Width-1:0] p5;
     logic [MaxDigits3-1:0][IndexWidth-1:0] place3;
     logic [MaxDigits5-1:0][IndexWidth-1:0] place5;
   } index_plan_t;
@@ -127,8 +131,12 @@ module ppl_drain_index
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (start) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_beat_q <= '0;
+      context_q   <= '0;
+      plan_q      <= '0;
+    end else if (start) begin
       last_beat_q <= BeatWidth'((plan_i.size >> $clog2(BeatSamples)) - 1'b1);
       context_q   <= context_i;
       plan_q      <= plan_in;
@@ -165,8 +173,11 @@ module ppl_drain_index
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (start) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_q    <= '0;
+      triple5_q <= '0;
+    end else if (start) begin
       base_q <= launch_first ? (IndexWidth'(BeatSamples) & start_mask) : '0;
       for (int unsigned digit = 0; digit < MaxDigits5; digit++) begin
         triple5_q[digit] <= (plan_i.place5[digit] << 1) + plan_i.place5[digit];
@@ -208,8 +219,11 @@ module ppl_drain_index
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (launch_first) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        digit3_q[lane] <= '0;
+        digit5_q[lane] <= '0;
+      end else if (launch_first) begin
         digit3_q[lane] <= add_digits3(first3[lane], FourDigits3, plan_i.p3);
         digit5_q[lane] <= add_digits5(first5[lane], FourDigits5, plan_i.p5);
       end else if (start) begin
@@ -242,8 +256,12 @@ module ppl_drain_index
     launch_tag.last = active_q && (beat_q == last_beat_q);
   end
 
-  always_ff @(posedge clk_i) begin
-    stage_tag_q <= {stage_tag_q[Levels-2:0], launch_tag};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_tag_q <= '0;
+    end else begin
+      stage_tag_q <= {stage_tag_q[Levels-2:0], launch_tag};
+    end
   end
 
   // storage index and odd digit sum of each lane
@@ -265,18 +283,18 @@ module ppl_drain_index
       digit_term[0] = '0;
       for (int unsigned digit = 0; digit < MaxDigits3; digit++) begin
         unique case (digits3[digit])
-          2'd1: index_term[1+digit] = plan_now.place3[digit];
-          2'd2: index_term[1+digit] = plan_now.place3[digit] << 1;
+          Digit3Width'(1): index_term[1+digit] = plan_now.place3[digit];
+          Digit3Width'(2): index_term[1+digit] = plan_now.place3[digit] << 1;
           default: index_term[1+digit] = '0;
         endcase
         digit_term[1+digit] = BankWidth'(digits3[digit]);
       end
       for (int unsigned digit = 0; digit < MaxDigits5; digit++) begin
         unique case (digits5[digit])
-          3'd1: index_term[1+MaxDigits3+digit] = place5_now[digit];
-          3'd2: index_term[1+MaxDigits3+digit] = place5_now[digit] << 1;
-          3'd3: index_term[1+MaxDigits3+digit] = triple5_q[digit];
-          3'd4: index_term[1+MaxDigits3+digit] = place5_now[digit] << 2;
+          Digit5Width'(1): index_term[1+MaxDigits3+digit] = place5_now[digit];
+          Digit5Width'(2): index_term[1+MaxDigits3+digit] = place5_now[digit] << 1;
+          Digit5Width'(3): index_term[1+MaxDigits3+digit] = triple5_q[digit];
+          Digit5Width'(4): index_term[1+MaxDigits3+digit] = place5_now[digit] << 2;
           default: index_term[1+MaxDigits3+digit] = '0;
         endcase
         digit_term[1+MaxDigits3+digit] = BankWidth'(digits5[digit]);
@@ -304,8 +322,11 @@ module ppl_drain_index
       end
 
       for (genvar term = 0; term < Outputs; term++) begin : g_node
-        always_ff @(posedge clk_i) begin
-          if ((level == 0) ? launch : stage_valid_q[level-1]) begin
+        always_ff @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            index_q[term] <= '0;
+            digit_q[term] <= '0;
+          end else if ((level == 0) ? launch : stage_valid_q[level-1]) begin
             if (2 * term + 1 < Inputs) begin
               index_q[term] <= index_in[2*term] + index_in[2*term+1];
               digit_q[term] <= digit_in[2*term] + digit_in[2*term+1];
