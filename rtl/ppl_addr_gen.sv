@@ -31,9 +31,12 @@ module ppl_addr_gen
 
   localparam int unsigned OddDigits = MaxDigits3 + MaxDigits5;
   localparam int unsigned Group5Start = MaxDigits3;
-  localparam logic [NumLanes-1:0] Radix3Lanes = 8'h3f;
-  localparam logic [NumLanes-1:0] Radix5Lanes = 8'h1f;
-  localparam logic [NumLanes-1:0] UpperHalf = 8'hf0;
+  localparam int unsigned DigitIndexWidth = $clog2(OddDigits);
+  localparam int unsigned PassDigitWidth = $clog2(MaxDigits3);
+  localparam int unsigned PairedN2Log2 = 2;
+  localparam logic [NumLanes-1:0] Radix3Lanes = {NumLanes{1'b1}} >> 2;
+  localparam logic [NumLanes-1:0] Radix5Lanes = {NumLanes{1'b1}} >> 3;
+  localparam logic [NumLanes-1:0] UpperHalf = {NumLanes{1'b1}} << NumLanes / 2;
 
   typedef enum logic [1:0] {
     KindOctet,
@@ -46,6 +49,8 @@ module ppl_addr_gen
     logic [MaxDigits5-1:0][Digit5Width-1:0] five;
     logic [MaxDigits3-1:0][Digit3Width-1:0] three;
   } odd_digits_t;
+
+  typedef logic [PassDigitWidth-1:0] pass_digit_t;
 
   typedef struct packed {
     odd_digits_t          digits;
@@ -73,61 +78,82 @@ module ppl_addr_gen
     twiddles_t             twiddle_step;
   } pass_cfg_t;
 
-  // one increment of the odd-group digits
+  // one or two increments of the odd-group digits
   // Fixed positions (unused digits and the butterfly digit, held at zero) pass the carry
-  // on unchanged. Each base-3 digit that wraps lowers the digit sum by 2, each base-5 digit by 4.
-  function automatic odd_step_t odd_increment(
-      input odd_digits_t digits, input logic [OddDigits-1:0] fixed, input logic carry_in);
+  // on unchanged. A double step adds 2 at the lowest free digit. Every wrapped base-3 digit
+  // lowers the digit sum by 2 and every wrapped base-5 digit by 4, so a double step still
+  // changes the sum by one delta.
+  function automatic odd_step_t odd_increment(input odd_digits_t digits,
+                                              input logic [OddDigits-1:0] fixed,
+                                              input logic carry_in, input logic twice);
     odd_step_t result;
     logic at_max;
-    logic [BankWidth-1:0] wraps3;
-    logic wraps5;
+    logic lowest;
+    logic [Digit3Width-1:0] step3;
+    logic [Digit3Width-1:0] back3;
+    logic [Digit5Width-1:0] step5;
+    logic [Digit5Width-1:0] back5;
+    logic [BankWidth-1:0] lowered;
 
     result = '0;
     result.digits = digits;
     result.carry[0] = carry_in;
-    wraps3 = '0;
-    wraps5 = 1'b0;
+    lowest = 1'b1;
+    lowered = '0;
 
     for (int i = 0; i < MaxDigits3; i++) begin
-      at_max = fixed[i] || digits.three[i] == Digit3Width'(2);
+      step3 = (lowest && twice) ? Digit3Width'(2) : Digit3Width'(1);
+      back3 = (lowest && twice) ? Digit3Width'(1) : Digit3Width'(2);
+      at_max = fixed[i] || digits.three[i] >= back3;
       result.carry[i+1] = result.carry[i] && at_max;
       if (result.carry[i] && !fixed[i]) begin
-        result.digits.three[i] = at_max ? '0 : digits.three[i] + 1'b1;
-        wraps3 = wraps3 + BankWidth'(at_max);
+        result.digits.three[i] = at_max ? digits.three[i] - back3 : digits.three[i] + step3;
+        if (at_max) begin
+          lowered = lowered + BankWidth'(2);
+        end
+      end
+      if (!fixed[i]) begin
+        lowest = 1'b0;
       end
     end
 
     for (int i = 0; i < MaxDigits5; i++) begin
-      at_max = fixed[Group5Start+i] || digits.five[i] == Digit5Width'(4);
+      step5 = (lowest && twice) ? Digit5Width'(2) : Digit5Width'(1);
+      back5 = (lowest && twice) ? Digit5Width'(3) : Digit5Width'(4);
+      at_max = fixed[Group5Start+i] || digits.five[i] >= back5;
       result.carry[Group5Start+i+1] = result.carry[Group5Start+i] && at_max;
       if (result.carry[Group5Start+i] && !fixed[Group5Start+i]) begin
-        result.digits.five[i] = at_max ? '0 : digits.five[i] + 1'b1;
-        wraps5 = wraps5 ^ at_max;
+        result.digits.five[i] = at_max ? digits.five[i] - back5 : digits.five[i] + step5;
+        if (at_max) begin
+          lowered = lowered + BankWidth'(4);
+        end
+      end
+      if (!fixed[Group5Start+i]) begin
+        lowest = 1'b0;
       end
     end
 
-    result.delta = carry_in ? BankWidth'(1) - (wraps3 << 1) - {wraps5, 2'b00} : '0;
+    result.delta = carry_in ? (twice ? BankWidth'(2) : BankWidth'(1)) - lowered : '0;
     return result;
   endfunction
 
   // twiddle steps by digit, m * 729 / L and m * 125 / L
-  function automatic logic [TwiddleIndexWidth-1:0] third_step(input logic [2:0] digit);
+  function automatic logic [TwiddleIndexWidth-1:0] third_step(input pass_digit_t digit);
     unique case (digit)
-      3'd0: return TwiddleIndexWidth'(243);
-      3'd1: return TwiddleIndexWidth'(81);
-      3'd2: return TwiddleIndexWidth'(27);
-      3'd3: return TwiddleIndexWidth'(9);
-      3'd4: return TwiddleIndexWidth'(3);
+      pass_digit_t'(0): return TwiddleIndexWidth'(243);
+      pass_digit_t'(1): return TwiddleIndexWidth'(81);
+      pass_digit_t'(2): return TwiddleIndexWidth'(27);
+      pass_digit_t'(3): return TwiddleIndexWidth'(9);
+      pass_digit_t'(4): return TwiddleIndexWidth'(3);
       default: return TwiddleIndexWidth'(1);
     endcase
   endfunction
 
-  function automatic logic [TwiddleIndexWidth-1:0] fifth_step(input logic [2:0] digit,
+  function automatic logic [TwiddleIndexWidth-1:0] fifth_step(input pass_digit_t digit,
                                                               input int unsigned leg);
     unique case (digit)
-      3'd0: return TwiddleIndexWidth'(25 * leg);
-      3'd1: return TwiddleIndexWidth'(5 * leg);
+      pass_digit_t'(0): return TwiddleIndexWidth'(25 * leg);
+      pass_digit_t'(1): return TwiddleIndexWidth'(5 * leg);
       default: return TwiddleIndexWidth'(leg);
     endcase
   endfunction
@@ -149,12 +175,12 @@ module ppl_addr_gen
       span_mask[i] = i < int'(pass_i.span_log2);
     end
     group2 = IndexWidth'(1) << plan_i.n2_log2;
-    half   = IndexWidth'(1) << (plan_i.first_log2 - 2'd1);
+    half   = IndexWidth'(1) << (plan_i.first_log2 - 1'b1);
 
     place  = '0;
-    if (pass_i.radix == Radix3 && 32'(pass_i.digit) < MaxDigits3) begin
+    if (pass_i.radix == Radix3 && int'(pass_i.digit) < MaxDigits3) begin
       place = plan_i.place3[pass_i.digit];
-    end else if (pass_i.radix == Radix5 && 32'(pass_i.digit) < MaxDigits5) begin
+    end else if (pass_i.radix == Radix5 && int'(pass_i.digit) < MaxDigits5) begin
       place = plan_i.place5[pass_i.digit];
     end
     place_twice  = place << 1;
@@ -170,10 +196,10 @@ module ppl_addr_gen
     cfg.lane_mask = '1;
 
     for (int i = 0; i < MaxDigits3; i++) begin
-      cfg.fixed[i] = 32'(i) >= 32'(plan_i.p3);
+      cfg.fixed[i] = i >= int'(plan_i.p3);
     end
     for (int i = 0; i < MaxDigits5; i++) begin
-      cfg.fixed[Group5Start+i] = 32'(i) >= 32'(plan_i.p5);
+      cfg.fixed[Group5Start+i] = i >= int'(plan_i.p5);
     end
 
     unique case (pass_i.radix)
@@ -181,8 +207,8 @@ module ppl_addr_gen
         cfg.kind = KindRadix3;
         cfg.free_mask = n2_mask & ~half;
         cfg.skip_step = group2 | place_twice;
-        cfg.fixed[4'(pass_i.digit)] = 1'b1;
-        cfg.butterfly[4'(pass_i.digit)] = 1'b1;
+        cfg.fixed[DigitIndexWidth'(pass_i.digit)] = 1'b1;
+        cfg.butterfly[DigitIndexWidth'(pass_i.digit)] = 1'b1;
         cfg.group_start[0] = 1'b1;
         for (int m = 0; m < 3; m++) begin
           cfg.lane_sum[m]   = BankWidth'(m);
@@ -201,8 +227,8 @@ module ppl_addr_gen
         cfg.kind = KindRadix5;
         cfg.free_mask = n2_mask;
         cfg.skip_step = group2 | (place << 2);
-        cfg.fixed[Group5Start+32'(pass_i.digit)] = 1'b1;
-        cfg.butterfly[Group5Start+32'(pass_i.digit)] = 1'b1;
+        cfg.fixed[Group5Start+int'(pass_i.digit)] = 1'b1;
+        cfg.butterfly[Group5Start+int'(pass_i.digit)] = 1'b1;
         cfg.group_start[Group5Start] = 1'b1;
         for (int m = 0; m < 5; m++) begin
           cfg.lane_sum[m] = BankWidth'(m);
@@ -221,7 +247,7 @@ module ppl_addr_gen
           // an N2 = 4 octet holds two t2 blocks, so the odd digits advance twice a group
           cfg.kind = KindOctet;
           cfg.free_mask = n2_mask & ~IndexWidth'(NumLanes - 1);
-          cfg.paired = plan_i.n2_log2 == 4'd2;
+          cfg.paired = int'(plan_i.n2_log2) == PairedN2Log2;
           cfg.odd_step = cfg.paired ? group2 << 1 : group2;
           for (int l = 0; l < NumLanes; l++) begin
             cfg.lane_offset[l] = IndexWidth'(l);
@@ -280,8 +306,10 @@ module ppl_addr_gen
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (start) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else if (start) begin
       cfg_q <= cfg;
     end
   end
@@ -298,10 +326,10 @@ module ppl_addr_gen
   logic        [IndexWidth-1:0] low_filled;
   logic        [IndexWidth-1:0] low_next;
   logic                         low_carry;
-  odd_step_t                    first_step;
-  // only the digits and digit-sum change of the second increment are used
+  // the first increment gives the carries and the upper-half sum, the advance the next digits
   /* verilator lint_off UNUSEDSIGNAL */
-  odd_step_t                    second_step;
+  odd_step_t                    first_step;
+  odd_step_t                    advance;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                         skip;
   logic                         offset_advance;
@@ -312,8 +340,8 @@ module ppl_addr_gen
   assign low_carry = &low_filled;
   assign low_next = (low_filled + 1'b1) & cfg_q.free_mask;
 
-  assign first_step = odd_increment(digits_q, cfg_q.fixed, low_carry);
-  assign second_step = odd_increment(first_step.digits, cfg_q.fixed, 1'b1);
+  assign first_step = odd_increment(digits_q, cfg_q.fixed, low_carry, 1'b0);
+  assign advance = odd_increment(digits_q, cfg_q.fixed, low_carry, cfg_q.paired);
   assign final_group = first_step.carry[OddDigits];
   assign skip = |(first_step.carry[OddDigits-1:0] & cfg_q.butterfly);
 
@@ -334,8 +362,14 @@ module ppl_addr_gen
     endcase
   end
 
-  always_ff @(posedge clk_i) begin
-    if (start) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_q         <= '0;
+      odd_q         <= '0;
+      digits_q      <= '0;
+      sum_q         <= '0;
+      twiddle_acc_q <= '0;
+    end else if (start) begin
       low_q         <= '0;
       odd_q         <= '0;
       digits_q      <= '0;
@@ -343,8 +377,8 @@ module ppl_addr_gen
       twiddle_acc_q <= '0;
     end else if (load && !final_group) begin
       low_q    <= low_next;
-      digits_q <= cfg_q.paired ? second_step.digits : first_step.digits;
-      sum_q    <= sum_q + first_step.delta + (cfg_q.paired ? second_step.delta : '0);
+      digits_q <= advance.digits;
+      sum_q    <= sum_q + advance.delta;
       if (low_carry) begin
         odd_q <= odd_q + (skip ? cfg_q.skip_step : cfg_q.odd_step);
       end
@@ -366,8 +400,13 @@ module ppl_addr_gen
 
   assign base = low_q | odd_q;
 
-  always_ff @(posedge clk_i) begin
-    if (load) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      index_q      <= '0;
+      odd_sum_q    <= '0;
+      lane_valid_q <= '0;
+      twiddle_q    <= '0;
+    end else if (load) begin
       for (int l = 0; l < NumLanes; l++) begin
         index_q[l] <= base + cfg_q.lane_offset[l];
         if (cfg_q.paired && l >= NumLanes / 2) begin
@@ -390,9 +429,46 @@ module ppl_addr_gen
   assign twiddle_o    = twiddle_q;
 
 `ifndef SYNTHESIS
+  function automatic logic digits_in_range(input odd_digits_t digits);
+    logic in_range;
+    in_range = 1'b1;
+    for (int i = 0; i < MaxDigits3; i++) begin
+      in_range = in_range && digits.three[i] < Digit3Width'(3);
+    end
+    for (int i = 0; i < MaxDigits5; i++) begin
+      in_range = in_range && digits.five[i] < Digit5Width'(5);
+    end
+    return in_range;
+  endfunction
+
+  function automatic logic [BankWidth-1:0] digit_sum(input odd_digits_t digits);
+    logic [BankWidth-1:0] sum;
+    sum = '0;
+    for (int i = 0; i < MaxDigits3; i++) begin
+      sum = sum + BankWidth'(digits.three[i]);
+    end
+    for (int i = 0; i < MaxDigits5; i++) begin
+      sum = sum + BankWidth'(digits.five[i]);
+    end
+    return sum;
+  endfunction
+
+  function automatic logic [OddDigits-1:0] digit_flags(input odd_digits_t digits);
+    logic [OddDigits-1:0] flags;
+    for (int i = 0; i < MaxDigits3; i++) begin
+      flags[i] = digits.three[i] != '0;
+    end
+    for (int i = 0; i < MaxDigits5; i++) begin
+      flags[Group5Start+i] = digits.five[i] != '0;
+    end
+    return flags;
+  endfunction
+
   logic stalled;
+  logic [OddDigits-1:0] fixed_nonzero;
 
   assign stalled = valid_o && !ready_i;
+  assign fixed_nonzero = digit_flags(digits_q);
 
   a_valid_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stalled |=> valid_o);
@@ -424,15 +500,15 @@ module ppl_addr_gen
 
   a_digit_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i && pass_i.radix == Radix3 |-> pass_i.digit < 3'(plan_i.p3));
+    start_i && pass_i.radix == Radix3 |-> int'(pass_i.digit) < int'(plan_i.p3));
 
   a_digit5_used :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i && pass_i.radix == Radix5 |-> pass_i.digit < 3'(plan_i.p5));
+    start_i && pass_i.radix == Radix5 |-> int'(pass_i.digit) < int'(plan_i.p5));
 
   a_span_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    start_i && pass_i.radix == Radix8 |-> 4'(pass_i.span_log2) + 4'(BankWidth) <= plan_i.n2_log2);
+    start_i && pass_i.radix == Radix8 |-> int'(pass_i.span_log2) + BankWidth <= int'(plan_i.n2_log2));
 
   a_first_lane_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> lane_valid_o[0]);
@@ -442,6 +518,24 @@ module ppl_addr_gen
 
   a_no_group_after_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o && last_o |-> !pending_q);
+
+  a_pending_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |-> busy_q);
+
+  a_digits_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) digits_in_range(digits_q));
+
+  a_fixed_digits_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fixed_nonzero & cfg_q.fixed) == '0);
+
+  a_sum_tracks_digits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sum_q == digit_sum(digits_q));
+
+  a_low_in_mask :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (low_q & ~cfg_q.free_mask) == '0);
+
+  a_odd_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (odd_q & cfg_q.free_mask) == '0);
 `endif
 
 endmodule
