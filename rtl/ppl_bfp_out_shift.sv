@@ -29,12 +29,16 @@ module ppl_bfp_out_shift
 
   // largest value each candidate shift can take without clamping, ties round to even
   function automatic longint high_bound(input int shift);
-    if (shift > 0) return (longint'(OutMax) << shift) + (longint'(1) << (shift - 1)) - 1;
+    if (shift > 0) begin
+      return (longint'(OutMax) << shift) + (longint'(1) << (shift - 1)) - 1;
+    end
     return longint'(OutMax) >>> (-shift);
   endfunction
 
   function automatic longint low_bound(input int shift);
-    if (shift > 0) return (longint'(OutMin) <<< shift) - (longint'(1) << (shift - 1));
+    if (shift > 0) begin
+      return (longint'(OutMin) <<< shift) - (longint'(1) << (shift - 1));
+    end
     return longint'(OutMin) >>> (-shift);
   endfunction
 
@@ -60,7 +64,9 @@ module ppl_bfp_out_shift
   always_comb begin
     shift_d = ShiftWidth'(MaxShift);
     for (int index = NumShifts - 1; index >= 0; index--) begin
-      if (fits[index]) shift_d = ShiftWidth'(index + MinShift);
+      if (fits[index]) begin
+        shift_d = ShiftWidth'(index + MinShift);
+      end
     end
   end
 
@@ -68,14 +74,14 @@ module ppl_bfp_out_shift
     if (!rst_ni) begin
       stage_valid_q <= 1'b0;
       valid_o <= 1'b0;
+      shift_o <= '0;
     end else begin
       stage_valid_q <= valid_i;
       valid_o <= stage_valid_q;
+      if (stage_valid_q) begin
+        shift_o <= shift_d;
+      end
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (stage_valid_q) shift_o <= shift_d;
   end
 
 `ifndef SYNTHESIS

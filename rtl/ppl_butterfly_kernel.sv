@@ -375,4 +375,92 @@ module ppl_butterfly_kernel
     end
   end
 
+`ifndef SYNTHESIS
+  // The kernel has no valid or reset, so every check holds on idle cycles too. The select is
+  // realigned with its data here, and the valid pipeline lives in the parent.
+  localparam int unsigned KernelLatency = 6;
+  localparam int unsigned SelectDelay = KernelLatency - 1;
+
+  typedef logic [1:0][SumWidth-1:0] result_t;
+
+  // results as {im, re}, and the values expected from the corrected terms
+  result_t [NumLanes-1:0] result;
+  result_t [NumLanes-1:0] radix2_expected;
+  result_t [1:0] radix3_zero;
+  result_t [1:0] radix3_expected;
+  result_t radix5_expected;
+  logic radix3_unused_zero;
+  logic radix5_unused_zero;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      result[lane] = {sum_im_o[lane], sum_re_o[lane]};
+    end
+    radix3_zero = {result[Radix3Legs], result[0]};
+  end
+
+  always_comb begin
+    for (int unsigned pair = 0; pair < HalfLanes; pair++) begin
+      radix2_expected[2*pair][0]   = SumWidth'(term[2*pair].re) + SumWidth'(term[2*pair+1].re);
+      radix2_expected[2*pair][1]   = SumWidth'(term[2*pair].im) + SumWidth'(term[2*pair+1].im);
+      radix2_expected[2*pair+1][0] = SumWidth'(term[2*pair].re) - SumWidth'(term[2*pair+1].re);
+      radix2_expected[2*pair+1][1] = SumWidth'(term[2*pair].im) - SumWidth'(term[2*pair+1].im);
+    end
+  end
+
+  // z_0 of the Winograd kernels, 2 or 4 times the leg sum with the rounding half
+  always_comb begin
+    for (int unsigned butterfly = 0; butterfly < 2; butterfly++) begin
+      radix3_expected[butterfly] = {2{SumWidth'(half_low_i[0])}};
+      for (int unsigned leg = 0; leg < Radix3Legs; leg++) begin
+        radix3_expected[butterfly][0] += SumWidth'(term[Radix3Legs*butterfly+leg].re) <<< 1;
+        radix3_expected[butterfly][1] += SumWidth'(term[Radix3Legs*butterfly+leg].im) <<< 1;
+      end
+    end
+    radix5_expected = {2{SumWidth'(half_low_i)}};
+    for (int unsigned leg = 0; leg < Radix5Legs; leg++) begin
+      radix5_expected[0] += SumWidth'(term[leg].re) <<< 2;
+      radix5_expected[1] += SumWidth'(term[leg].im) <<< 2;
+    end
+  end
+
+  // lanes past the Winograd legs
+  always_comb begin
+    radix3_unused_zero = 1'b1;
+    radix5_unused_zero = 1'b1;
+    for (int unsigned lane = Radix5Legs; lane < NumLanes; lane++) begin
+      if (result[lane] != '0) begin
+        radix5_unused_zero = 1'b0;
+        if (lane >= 2 * Radix3Legs) begin
+          radix3_unused_zero = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_select_aligned :
+  assert property (@(posedge clk_i) ##SelectDelay radix_c_q == $past(radix_i, SelectDelay));
+
+  a_radix2_latency :
+  assert property (@(posedge clk_i) radix_i == Radix2 |-> ##KernelLatency result == $past(
+      radix2_expected, KernelLatency
+  ));
+
+  a_radix3_latency :
+  assert property (@(posedge clk_i) radix_i == Radix3 |-> ##KernelLatency radix3_zero == $past(
+      radix3_expected, KernelLatency
+  ));
+
+  a_radix5_latency :
+  assert property (@(posedge clk_i) radix_i == Radix5 |-> ##KernelLatency result[0] == $past(
+      radix5_expected, KernelLatency
+  ));
+
+  a_radix3_unused_zero :
+  assert property (@(posedge clk_i) radix_i == Radix3 |-> ##KernelLatency radix3_unused_zero);
+
+  a_radix5_unused_zero :
+  assert property (@(posedge clk_i) radix_i == Radix5 |-> ##KernelLatency radix5_unused_zero);
+`endif
+
 endmodule

@@ -106,4 +106,73 @@ module ppl_butterfly_radix3
   assign sum_re_o[2] = two_q[0];
   assign sum_im_o[2] = two_q[1];
 
+`ifndef SYNTHESIS
+  // Every check holds for any terms, because the widths leave room for a full-scale input.
+  localparam int unsigned Latency = 4;
+  localparam longint RoundBound = longint'(1) << (S3Bits - 1);
+  localparam int unsigned ScaledWidth = $bits(longint);
+
+  typedef logic [Components-1:0][SumWidth-1:0] result_t;
+  typedef logic [Components-1:0][ScaledWidth-1:0] scaled_t;
+
+  // z_0 and z_1 + z_2 = 2 * c expected from the terms
+  result_t zero_expected;
+  result_t pair_expected;
+  result_t pair_sum;
+  result_t zero_seen;
+  result_t w_twice;
+  scaled_t scaled_v;
+
+  always_comb begin
+    for (int unsigned part = 0; part < Components; part++) begin
+      zero_expected[part] = SumWidth'(signed'({term[part][0], half_i}));
+      pair_expected[part] = SumWidth'(signed'({term[part][0], half_i}));
+      for (int unsigned leg = 1; leg < Legs; leg++) begin
+        zero_expected[part] += SumWidth'(term[part][leg]) <<< 1;
+        pair_expected[part] -= SumWidth'(term[part][leg]);
+      end
+      pair_expected[part] <<= 1;
+      scaled_v[part] = longint'(S3) * (longint'(term[part][1]) - longint'(term[part][2]));
+    end
+  end
+
+  // z_1 - z_2 is 2 * w, rotated by -i
+  always_comb begin
+    w_twice[0]  = sum_im_o[2] - sum_im_o[1];
+    w_twice[1]  = sum_re_o[1] - sum_re_o[2];
+    zero_seen   = {sum_im_o[0], sum_re_o[0]};
+    pair_sum[0] = sum_re_o[1] + sum_re_o[2];
+    pair_sum[1] = sum_im_o[1] + sum_im_o[2];
+  end
+
+  // S3 * v waits for its w, which must be even and within half a step of it
+  scaled_t [Latency-1:0] scaled_q;
+  logic rotation_rounded;
+
+  always_ff @(posedge clk_i) begin
+    scaled_q <= {scaled_q[Latency-2:0], scaled_v};
+  end
+
+  always_comb begin
+    longint error;
+    rotation_rounded = 1'b1;
+    for (int unsigned part = 0; part < Components; part++) begin
+      error = ((longint'(signed'(w_twice[part])) >>> 1) <<< S3Bits) -
+          longint'(signed'(scaled_q[Latency-1][part]));
+      if (w_twice[part][0] || error > RoundBound || error < -RoundBound) begin
+        rotation_rounded = 1'b0;
+      end
+    end
+  end
+
+  a_zero_latency :
+  assert property (@(posedge clk_i) ##Latency zero_seen == $past(zero_expected, Latency));
+
+  a_pair_center :
+  assert property (@(posedge clk_i) ##Latency pair_sum == $past(pair_expected, Latency));
+
+  a_rotation_rounded :
+  assert property (@(posedge clk_i) ##Latency rotation_rounded);
+`endif
+
 endmodule

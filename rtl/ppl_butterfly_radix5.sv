@@ -147,4 +147,92 @@ module ppl_butterfly_radix5
   assign sum_re_o[3] = p2_q[0] - q2_q[1];
   assign sum_im_o[3] = p2_q[1] + q2_q[0];
 
+`ifndef SYNTHESIS
+  localparam int unsigned Latency = 4;
+  localparam longint TermBound = longint'(1) << (TermWidth - 2);
+  localparam longint SumLimit = longint'(1) << (SumWidth - 1);
+
+  typedef logic [Components-1:0][SumWidth-1:0] result_t;
+
+  // z_0 and z_1 + z_2 + z_3 + z_4 = 4 * c expected from the terms
+  result_t zero_expected;
+  result_t ring_expected;
+  result_t zero_seen;
+  result_t ring_sum;
+  logic headroom;
+
+  always_comb begin
+    headroom = 1'b1;
+    for (int unsigned part = 0; part < Components; part++) begin
+      zero_expected[part] = SumWidth'(signed'({term[part][0], half_i}));
+      ring_expected[part] = SumWidth'(signed'({term[part][0], half_i}));
+      for (int unsigned leg = 1; leg < Legs; leg++) begin
+        zero_expected[part] += SumWidth'(term[part][leg]) <<< 2;
+        ring_expected[part] -= SumWidth'(term[part][leg]);
+      end
+      ring_expected[part] <<= 2;
+      for (int unsigned leg = 0; leg < Legs; leg++) begin
+        if (longint'(term[part][leg]) > TermBound || longint'(term[part][leg]) < -TermBound) begin
+          headroom = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    zero_seen   = {sum_im_o[0], sum_re_o[0]};
+    ring_sum[0] = sum_re_o[1] + sum_re_o[2] + sum_re_o[3] + sum_re_o[4];
+    ring_sum[1] = sum_im_o[1] + sum_im_o[2] + sum_im_o[3] + sum_im_o[4];
+  end
+
+  // the P and Q adds and the output adds, taken one bit wider
+  function automatic bit fits(longint value);
+    return value < SumLimit && value >= -SumLimit;
+  endfunction
+
+  logic stage_fits;
+  logic output_fits;
+
+  always_comb begin
+    stage_fits  = 1'b1;
+    output_fits = 1'b1;
+    for (int unsigned part = 0; part < Components; part++) begin
+      if (!fits(
+              longint'(center_q[1][part]) + longint'(product[M2][part])
+          ) || !fits(
+              longint'(center_q[1][part]) - longint'(product[M2][part])
+          ) || !fits(
+              longint'(product[M3][part]) - longint'(product[M5][part])
+          ) || !fits(
+              longint'(product[M4][part]) - longint'(product[M3][part])
+          )) begin
+        stage_fits = 1'b0;
+      end
+      if (!fits(
+              longint'(p1_q[part]) + longint'(q1_q[1-part])
+          ) || !fits(
+              longint'(p1_q[part]) - longint'(q1_q[1-part])
+          ) || !fits(
+              longint'(p2_q[part]) + longint'(q2_q[1-part])
+          ) || !fits(
+              longint'(p2_q[part]) - longint'(q2_q[1-part])
+          )) begin
+        output_fits = 1'b0;
+      end
+    end
+  end
+
+  a_zero_latency :
+  assert property (@(posedge clk_i) ##Latency zero_seen == $past(zero_expected, Latency));
+
+  a_ring_center :
+  assert property (@(posedge clk_i) ##Latency ring_sum == $past(ring_expected, Latency));
+
+  a_stage_headroom :
+  assert property (@(posedge clk_i) headroom |-> ##(Latency-1) stage_fits);
+
+  a_output_headroom :
+  assert property (@(posedge clk_i) headroom |-> ##Latency output_fits);
+`endif
+
 endmodule

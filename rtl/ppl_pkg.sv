@@ -73,6 +73,13 @@ package ppl_pkg;
   localparam int unsigned Table3Points = 729;
   localparam int unsigned Table5Points = 125;
 
+  // size exponents of a job and plan fields derived from them
+  localparam int unsigned P2Width = 4;
+  localparam int unsigned P3Width = 3;
+  localparam int unsigned P5Width = 2;
+  localparam int unsigned FirstLog2Width = 2;
+  localparam int unsigned OutputShiftWidth = 4;
+
   // job bookkeeping
   localparam int unsigned SeqWidth = 8;
   localparam int unsigned TagWidth = 16;
@@ -177,10 +184,10 @@ package ppl_pkg;
     ppl_mode_e mode;
     logic inverse;
     logic [1:0] reserved_hi;
-    logic [1:0] p5;
+    logic [P5Width-1:0] p5;
     logic reserved_lo;
-    logic [2:0] p3;
-    logic [3:0] p2;
+    logic [P3Width-1:0] p3;
+    logic [P2Width-1:0] p2;
   } ppl_desc_t;
 
   // completion record in memory, word 0 in the low bits
@@ -203,9 +210,9 @@ package ppl_pkg;
     logic [SeqWidth-1:0] seq;
     logic [RingIndexWidth-1:0] desc_index;
     logic [TagWidth-1:0] tag;
-    logic [3:0] p2;
-    logic [2:0] p3;
-    logic [1:0] p5;
+    logic [P2Width-1:0] p2;
+    logic [P3Width-1:0] p3;
+    logic [P5Width-1:0] p5;
     logic inverse;
     ppl_mode_e mode;
     logic fence;
@@ -250,9 +257,9 @@ package ppl_pkg;
 
   typedef struct packed {
     logic [SizeWidth-1:0] size;
-    logic [3:0] n2_log2;
-    logic [2:0] p3;
-    logic [1:0] p5;
+    logic [P2Width-1:0] n2_log2;
+    logic [P3Width-1:0] p3;
+    logic [P5Width-1:0] p5;
     logic [Group3Width-1:0] n3;
     logic [Group5Width-1:0] n5;
     logic [SizeWidth-1:0] n23;
@@ -262,8 +269,8 @@ package ppl_pkg;
     logic [MaxDigits3-1:0][IndexWidth-1:0] place3;
     logic [MaxDigits5-1:0][IndexWidth-1:0] place5;
     logic [PassWidth:0] num_passes;
-    logic [1:0] first_log2;
-    logic [3:0] output_shift;
+    logic [FirstLog2Width-1:0] first_log2;
+    logic [OutputShiftWidth-1:0] output_shift;
     ppl_pass_t [MaxPasses-1:0] passes;
   } ppl_plan_t;
 
@@ -484,7 +491,8 @@ package ppl_pkg;
 
   // sum of two vectors of count digits, the carry out of the top digit is dropped, which is
   // the reduction modulo 3^count or 5^count
-  function automatic ppl_digits3_t add_digits3(ppl_digits3_t a, ppl_digits3_t b, logic [2:0] count);
+  function automatic ppl_digits3_t add_digits3(ppl_digits3_t a, ppl_digits3_t b,
+                                               logic [P3Width-1:0] count);
     ppl_digits3_t sum;
     logic carry;
     logic [2:0] total;
@@ -493,14 +501,15 @@ package ppl_pkg;
       total  = 3'(a[i]) + 3'(b[i]) + 3'(carry);
       carry  = total >= 3'd3;
       sum[i] = carry ? Digit3Width'(total - 3'd3) : Digit3Width'(total);
-      if (3'(i) >= count) begin
+      if (P3Width'(i) >= count) begin
         sum[i] = '0;
       end
     end
     return sum;
   endfunction
 
-  function automatic ppl_digits5_t add_digits5(ppl_digits5_t a, ppl_digits5_t b, logic [1:0] count);
+  function automatic ppl_digits5_t add_digits5(ppl_digits5_t a, ppl_digits5_t b,
+                                               logic [P5Width-1:0] count);
     ppl_digits5_t sum;
     logic carry;
     logic [3:0] total;
@@ -509,7 +518,7 @@ package ppl_pkg;
       total  = 4'(a[i]) + 4'(b[i]) + 4'(carry);
       carry  = total >= 4'd5;
       sum[i] = carry ? Digit5Width'(total - 4'd5) : Digit5Width'(total);
-      if (2'(i) >= count) begin
+      if (P5Width'(i) >= count) begin
         sum[i] = '0;
       end
     end
