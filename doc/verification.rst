@@ -6,7 +6,7 @@ Poplar-FFT is verified by unit testbenches for the hardest units, one top-level 
 Testbench
 ---------
 
-The top-level testbench ``ppl_tb_top`` instantiates ``ppl_fft_top`` with the default configuration. The testbench drives the register port through an AXI4-Lite agent and answers the AXI4 master port from a memory model with random latency, backpressure and injected ``SLVERR`` and ``DECERR`` responses. A software model sets up the rings, posts descriptors, rings the doorbell and collects records by phase, by ``CRING_PROD`` or by interrupt. The scoreboard predicts every job with the reference model in ``ppl_ref_pkg``, which is written from the specification and matches output samples, ``EXPONENT``, ``PEAK`` and ``SAT_COUNT`` bit for bit. It also checks every bus transfer against the bus rules of the specification, including the strobes and the words between strided samples. Each output burst is given to the job whose next burst it is, and a job whose output shares a word with an earlier job's output can take a burst only after the earlier job's last one, as the specification orders overlapping outputs. A burst that no job can take, that two jobs could take, or that comes ahead of an overlapping earlier job's output fails the test. Load bursts are given to jobs the same way, by each job's next expected burst, because the specification leaves the order of different jobs' loads on the read channel free except for ``FENCE``. Where several jobs could take a load burst, the scoreboard keeps one reading per choice (at most 32) until later bursts, output AWs or records rule the others out, and jobs whose remaining loads are identical are interchangeable, so the earliest takes the burst. A load burst that no reading explains, or that comes before its descriptor, ahead of a fence or more than two cycles after the job's R error, fails the test. Each R beat follows its AR, so an R error is charged to the job whose burst it ends. The first output AW of every job must follow the last R beat of its own load and of every earlier job's load. A test is a class in ``dv/tests`` that builds jobs and runs them through this environment, and it is selected with ``+TEST=<name>`` and ``+SEED=<n>``.
+The top-level testbench ``ppl_tb_top`` instantiates ``ppl_fft_top`` with the default configuration. The testbench drives the register port through an AXI4-Lite agent and answers the AXI4 master port from a memory model with random latency, backpressure and injected ``SLVERR`` and ``DECERR`` responses. A software model sets up the rings, posts descriptors, rings the doorbell and collects records by phase, by ``CRING_PROD`` or by interrupt. The scoreboard predicts every job with the reference model in ``ppl_ref_pkg``, which is written from the specification and matches output samples, ``EXPONENT``, ``PEAK`` and ``SAT_COUNT`` bit for bit. It also checks every bus transfer against the bus rules of the specification, including the strobes and the words between strided samples. Each output burst is given to the job whose next burst it is, and a job whose output shares a word with an earlier job's output can take a burst only after the earlier job's last one, as the specification orders overlapping outputs. Jobs whose outputs share no word are not ordered, so an AW that several of them could take keeps one reading per choice (at most 32) until the strobes of its data or a later AW rule the others out. A burst that no reading explains, or that comes ahead of an overlapping earlier job's output, fails the test. Load bursts are given to jobs the same way, by each job's next expected burst, because the specification leaves the order of different jobs' loads on the read channel free except for ``FENCE``. Where several jobs could take a load burst, the scoreboard keeps one reading per choice (at most 32) until later bursts, output AWs or records rule the others out, and jobs whose remaining loads are identical take the burst in readings of their own. A job's first output AW rules out every reading in which that job's load met an R error. A load burst that no reading explains, or that comes before its descriptor, ahead of a fence or more than two cycles after the job's R error, fails the test. Each R beat follows its AR, so an R error is charged to the job whose burst it ends. The first output AW of every job must follow the last R beat of its own load and of every earlier job's load. A test is a class in ``dv/tests`` that builds jobs and runs them through this environment, and it is selected with ``+TEST=<name>`` and ``+SEED=<n>``.
 
 Stimulus is constrained-random. A job is a ``ppl_tb_job_item`` with ``rand`` size exponents, direction, mode, pass and output shifts, reserved bits, fence, tag, strides and buffer placement, and one ``randomize()`` builds one descriptor. Its constraints hold the legal set of 59 sizes, each descriptor check in the specification's order, the three stride classes, address alignment and 4 KB crossings. The payload is sized and filled in ``post_randomize``. A test selects jobs by ``constraint_mode()``, an inline ``with`` or a helper of ``ppl_tb_gen`` that applies one. The memory model draws its latency range, per-channel backpressure and fault injection (target, response, burst and beat) from a randomized policy object per test. Everything is seeded from ``+SEED``, so a case reruns identically. Note that ``randomize()`` needs the z3 solver at run time.
 
@@ -15,7 +15,7 @@ Stimulus is constrained-random. A job is a ``ppl_tb_job_item`` with ``rand`` siz
 Tests
 -----
 
-``make test`` runs every unit testbench, the reference model's self-check, every top-level case of ``TOP_CASES`` in ``dv/top.mk`` and the accuracy run. A test passes when its log ends in ``<n> passed, 0 failed`` with n above zero or ``<name>: PASS``, and a run that stops without that line fails. The address, buffer, datapath, compute and DMA testbenches also print a count line such as ``dma: 3195 transfers closed (3195 planned), ...``, whose plans are fixed before the run (the DMA's burst, beat and response plans are summed over the shapes of the transfers that finished, so a transfer cut by an error plans only up to its error beat, and the number of transfers itself is fixed), and ``dv/unit/result.awk`` fails the test when the line is missing, a count falls short of its plan or the summary does not follow it. The front-end and parts testbenches have no count plans. The ``perf`` case also needs the line ``perf budget: 0 violations``.
+``make test`` runs every unit testbench, the reference model's self-check, every top-level case of ``TOP_CASES`` in ``dv/top.mk`` and the accuracy run. A test passes when its log ends in ``<n> passed, 0 failed`` with n above zero or ``<name>: PASS``, and a run that stops without that line fails. Every unit testbench also prints a count line such as ``dma: 3195 transfers closed (3195 planned), ...``, whose plans are fixed before the run (the DMA's burst, beat and response plans are summed over the shapes of the transfers that finished, so a transfer cut by an error plans only up to its error beat, and the number of transfers itself is fixed), and ``dv/unit/result.awk`` fails the test when the line is missing, a count falls short of its plan or the summary does not follow it. A count is held to its plan as a floor, or exactly where the stimulus fixes it (``exact`` in ``result.awk``). The floors that remain are the FIFO's words and the register block's responses, which depend on handshakes, and the compute testbench's gap and reset-phase checks, which depend on the design's accept timing. The ``perf`` case also needs the line ``perf budget: 0 violations``.
 
 .. list-table::
    :header-rows: 1
@@ -119,6 +119,12 @@ Tests
    * - ``overlap_inputs``
      - top
      - twelve rounds of five jobs posted together on one source buffer (an identical pair, another size, another stride class and a later start), six of them on a busy bus and two with an R error in the shared buffer, with at least half the rounds reaching a load burst that two jobs could take
+   * - ``twin_error``
+     - top
+     - eighteen rounds of two or three jobs with identical inputs at unit, short and long strides, each round with one R error on the first, second or third read of one input beat, with exactly one of the twins ending with ``LOAD`` and every other record and output checked, after a replayed bus in which the later twin loads first and fails
+   * - ``interleaved_outputs``
+     - top
+     - 24 pairs of jobs whose outputs interleave without a shared word (stride 3 offset by 256 or 512 bytes, equal strides of 5 or more, and strides S and 2S), posted lower-first and higher-first in both directions, every output checked bit for bit
    * - ``regs``
      - top
      - reset values, unmapped offsets, read-only registers, field widths, strobes and the ring setup lock
