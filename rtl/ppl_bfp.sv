@@ -1,6 +1,8 @@
 module ppl_bfp
   import ppl_pkg::*;
-(
+#(
+    localparam int unsigned FixedShiftWidth = 3
+) (
     input logic clk_i,
     // the assertions sample the reset synchronously in disable iff, which is simulation only
     /* verilator lint_off SYNCASYNCNET */
@@ -8,12 +10,12 @@ module ppl_bfp
     /* verilator lint_on SYNCASYNCNET */
 
     // words written by a pass
-    input logic                     valid_i,
-    input logic      [NumLanes-1:0] lane_valid_i,
-    input ppl_word_t [NumLanes-1:0] data_i,
-    input logic                     last_i,
-    input ppl_mode_e                mode_i,
-    input logic      [         2:0] fixed_shift_i,
+    input logic                            valid_i,
+    input logic      [       NumLanes-1:0] lane_valid_i,
+    input ppl_word_t [       NumLanes-1:0] data_i,
+    input logic                            last_i,
+    input ppl_mode_e                       mode_i,
+    input logic      [FixedShiftWidth-1:0] fixed_shift_i,
 
     // shift of the next pass, taken from the finished pass's peak
     output logic                         peak_valid_o,

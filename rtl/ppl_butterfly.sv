@@ -1,7 +1,8 @@
 module ppl_butterfly
   import ppl_pkg::*;
 #(
-    parameter type side_t = logic
+    parameter type side_t = logic,
+    localparam int unsigned StoreShiftWidth = 2
 ) (
     input logic clk_i,
     // the assertions sample the reset synchronously in disable iff, which is simulation only
@@ -13,7 +14,7 @@ module ppl_butterfly
     input logic         [       NumLanes-1:0] lane_valid_i,
     input ppl_radix_e                         radix_i,
     input logic signed  [     ShiftWidth-1:0] shift_i,
-    input logic         [                1:0] store_shift_i,
+    input logic         [StoreShiftWidth-1:0] store_shift_i,
     input ppl_word_t    [       NumLanes-1:0] data_i,
     input ppl_twiddle_t [NumTwiddlePorts-1:0] twiddle_i,
     input side_t                              side_i,
@@ -27,6 +28,7 @@ module ppl_butterfly
   localparam int unsigned TermWidth = OperandWidth + 2;
   localparam int unsigned SumWidth = TermWidth + 4;
   localparam int unsigned AddendWidth = 3;
+  localparam int unsigned HalfLowWidth = 2;
   localparam int unsigned LaneEvents = 2 * NumLanes;
   localparam int unsigned EventCountWidth = $clog2(LaneEvents + 1);
   localparam int unsigned StageCount = 10;
@@ -40,7 +42,7 @@ module ppl_butterfly
     $error("ButterflyLatency must equal the butterfly pipeline depth");
   end
 
-  function automatic logic [AddendWidth-1:0] store_half(logic [1:0] store_shift);
+  function automatic logic [AddendWidth-1:0] store_half(logic [StoreShiftWidth-1:0] store_shift);
     return store_shift == '0 ? '0 : AddendWidth'(1) << (store_shift - 2'd1);
   endfunction
 
@@ -66,7 +68,7 @@ module ppl_butterfly
   logic valid_q[1:StageCount];
   side_t side_q[1:StageCount];
   ppl_radix_e radix_q[1:KernelStage];
-  logic [1:0] store_shift_q[1:StoreStage];
+  logic [StoreShiftWidth-1:0] store_shift_q[1:StoreStage];
   logic [NumLanes-1:0] count_lanes_q[1:StageCount-1];
   ppl_twiddle_t twiddle_q[1:NumLanes-1];
 
@@ -76,6 +78,15 @@ module ppl_butterfly
         valid_q[stage] <= 1'b0;
         side_q[stage]  <= '0;
       end
+      for (int unsigned stage = 1; stage <= KernelStage; stage++) begin
+        radix_q[stage] <= Radix2;
+      end
+      for (int unsigned stage = 1; stage <= StoreStage; stage++) begin
+        store_shift_q[stage] <= '0;
+      end
+      for (int unsigned stage = 1; stage < StageCount; stage++) begin
+        count_lanes_q[stage] <= '0;
+      end
     end else begin
       valid_q[1] <= valid_i;
       side_q[1]  <= side_i;
@@ -83,22 +94,22 @@ module ppl_butterfly
         valid_q[stage] <= valid_q[stage-1];
         side_q[stage]  <= side_q[stage-1];
       end
+      radix_q[1] <= radix_i;
+      for (int unsigned stage = 2; stage <= KernelStage; stage++) begin
+        radix_q[stage] <= radix_q[stage-1];
+      end
+      store_shift_q[1] <= store_shift_i;
+      for (int unsigned stage = 2; stage <= StoreStage; stage++) begin
+        store_shift_q[stage] <= store_shift_q[stage-1];
+      end
+      count_lanes_q[1] <= lane_valid_i & used_lanes;
+      for (int unsigned stage = 2; stage < StageCount; stage++) begin
+        count_lanes_q[stage] <= count_lanes_q[stage-1];
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    radix_q[1] <= radix_i;
-    for (int unsigned stage = 2; stage <= KernelStage; stage++) begin
-      radix_q[stage] <= radix_q[stage-1];
-    end
-    store_shift_q[1] <= store_shift_i;
-    for (int unsigned stage = 2; stage <= StoreStage; stage++) begin
-      store_shift_q[stage] <= store_shift_q[stage-1];
-    end
-    count_lanes_q[1] <= lane_valid_i & used_lanes;
-    for (int unsigned stage = 2; stage < StageCount; stage++) begin
-      count_lanes_q[stage] <= count_lanes_q[stage-1];
-    end
     for (int unsigned lane = 1; lane < NumLanes; lane++) begin
       twiddle_q[lane] <= twiddle_i[lane_port[lane]];
     end
@@ -134,9 +145,9 @@ module ppl_butterfly
   // the store rounding half enters once per butterfly, on its leg 0
   // The Winograd kernels double or quadruple t_0, so leg 0 carries the half shifted down
   // and the kernel appends the bits shifted out.
-  logic [AddendWidth-1:0] leg_half;
-  logic [1:0] kernel_half;
-  logic [1:0] half_low;
+  logic [ AddendWidth-1:0] leg_half;
+  logic [HalfLowWidth-1:0] kernel_half;
+  logic [HalfLowWidth-1:0] half_low;
 
   always_comb begin
     leg_half = store_half(store_shift_q[MultiplyStage]);
@@ -148,7 +159,7 @@ module ppl_butterfly
   end
 
   always_comb begin
-    kernel_half = 2'(store_half(store_shift_q[KernelStage]));
+    kernel_half = HalfLowWidth'(store_half(store_shift_q[KernelStage]));
     unique case (radix_q[KernelStage])
       Radix3:  half_low = {1'b0, kernel_half[0]};
       Radix5:  half_low = kernel_half[1:0];
@@ -232,12 +243,18 @@ module ppl_butterfly
 
   logic [EventCountWidth-1:0] operand_count_q[MultiplyStage+1:StageCount-1];
 
-  always_ff @(posedge clk_i) begin
-    operand_count_q[MultiplyStage+1] <= EventCountWidth'($countones(
-        operand_sat & count_events(count_lanes_q[MultiplyStage])
-    ));
-    for (int unsigned stage = MultiplyStage + 2; stage < StageCount; stage++) begin
-      operand_count_q[stage] <= operand_count_q[stage-1];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned stage = MultiplyStage + 1; stage < StageCount; stage++) begin
+        operand_count_q[stage] <= '0;
+      end
+    end else begin
+      operand_count_q[MultiplyStage+1] <= EventCountWidth'($countones(
+          operand_sat & count_events(count_lanes_q[MultiplyStage])
+      ));
+      for (int unsigned stage = MultiplyStage + 2; stage < StageCount; stage++) begin
+        operand_count_q[stage] <= operand_count_q[stage-1];
+      end
     end
   end
 
@@ -292,9 +309,16 @@ module ppl_butterfly
       store_sat & count_events(count_lanes_q[StageCount-1])
   ));
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_o <= '0;
+    end else begin
+      sat_o <= ButterflySatWidth'(operand_count_q[StageCount-1]) + ButterflySatWidth'(store_count);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     data_o <= word;
-    sat_o  <= ButterflySatWidth'(operand_count_q[StageCount-1]) + ButterflySatWidth'(store_count);
   end
 
   assign valid_o = valid_q[StageCount];

@@ -50,7 +50,7 @@ module ppl_butterfly_operand
       scaled = ScaledWidth'(value_i >>> right);
       guard  = value_i[right-1];
       for (int unsigned bit_index = 0; bit_index + 1 < MaxRightShift; bit_index++) begin
-        if (bit_index + 1 < 32'(right)) begin
+        if (bit_index + 1 < int'(right)) begin
           sticky |= value_i[bit_index];
         end
       end

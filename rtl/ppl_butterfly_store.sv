@@ -1,17 +1,18 @@
 module ppl_butterfly_store
   import ppl_pkg::*;
 #(
-    parameter int unsigned SumWidth = OperandWidth + 6
+    parameter int unsigned SumWidth = OperandWidth + 6,
+    localparam int unsigned MaxStoreShift = 3,
+    localparam int unsigned StoreShiftWidth = $clog2(MaxStoreShift + 1)
 ) (
     // the rounding half of the store shift is already included in sum_i
     input logic signed [SumWidth-1:0] sum_i,
-    input logic        [         1:0] store_shift_i,
+    input logic [StoreShiftWidth-1:0] store_shift_i,
 
     output logic signed [WordWidth-1:0] word_o,
     output logic                        sat_o
 );
 
-  localparam int unsigned MaxStoreShift = 3;
   localparam logic signed [SumWidth-1:0] WordMax = SumWidth'((1 << (WordWidth - 1)) - 1);
   localparam logic signed [SumWidth-1:0] WordMin = -SumWidth'(1 << (WordWidth - 1));
 
@@ -25,7 +26,7 @@ module ppl_butterfly_store
     shifted   = sum_i >>> store_shift_i;
     remainder = 1'b0;
     for (int unsigned bit_index = 0; bit_index < MaxStoreShift; bit_index++) begin
-      if (bit_index < 32'(store_shift_i)) begin
+      if (bit_index < int'(store_shift_i)) begin
         remainder |= sum_i[bit_index];
       end
     end

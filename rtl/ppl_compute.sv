@@ -277,22 +277,20 @@ module ppl_compute
       arm_sel_q <= 1'b0;
       armed_q   <= '0;
       start_q   <= '0;
+      for (int unsigned g = 0; g < NumGenerators; g++) begin
+        ctx_q[g] <= '0;
+      end
     end else begin
       start_q <= '0;
       if (arm) begin
         arm_sel_q          <= !arm_sel_q;
         armed_q[arm_sel_q] <= 1'b1;
         start_q[arm_sel_q] <= 1'b1;
+        ctx_q[arm_sel_q]   <= arm_ctx;
       end
       if (take_last) begin
         armed_q[issue_sel_q] <= 1'b0;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (arm) begin
-      ctx_q[arm_sel_q] <= arm_ctx;
     end
   end
 
@@ -386,17 +384,17 @@ module ppl_compute
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
+      for (int unsigned s = 0; s <= PoolReadLatency; s++) begin
+        stage_q[s] <= '0;
+      end
     end else begin
       stage_valid_q <= {stage_valid_q[PoolReadLatency-1:0], take};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (take) begin
-      stage_q[0] <= issue_group;
-    end
-    for (int unsigned s = 1; s <= PoolReadLatency; s++) begin
-      stage_q[s] <= stage_q[s-1];
+      if (take) begin
+        stage_q[0] <= issue_group;
+      end
+      for (int unsigned s = 1; s <= PoolReadLatency; s++) begin
+        stage_q[s] <= stage_q[s-1];
+      end
     end
   end
 
@@ -571,19 +569,15 @@ module ppl_compute
     if (!rst_ni) begin
       range_job_q     <= '0;
       pending_valid_q <= 1'b0;
+      pending_q       <= '0;
     end else begin
       range_job_q <= {range_job_q[RangeLatency-2:0], job_last_write};
       if (job_end_q) begin
         pending_valid_q <= 1'b1;
+        pending_q       <= result;
       end else if (result_push) begin
         pending_valid_q <= 1'b0;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (job_end_q) begin
-      pending_q <= result;
     end
   end
 
