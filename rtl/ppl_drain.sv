@@ -48,6 +48,8 @@ module ppl_drain
   localparam int unsigned JobEventWidth = MaxLog2N + 2;
   localparam int unsigned OutShiftLsb = 24;
   localparam int unsigned OutShiftWidth = 4;
+  // latency of u_out_shift
+  localparam int unsigned ShiftLatency = 2;
 
   typedef logic [ContextWidth-1:0] context_t;
 
@@ -95,7 +97,7 @@ module ppl_drain
   // output shift from the range of the final words, and the exponent that goes with it
   logic range_shift_valid;
   logic signed [ShiftWidth-1:0] range_shift;
-  context_t [1:0] shift_context_q;
+  context_t [ShiftLatency-1:0] shift_context_q;
   context_t shift_context;
   logic signed [ShiftWidth-1:0] shift;
 
@@ -109,11 +111,15 @@ module ppl_drain
       .shift_o  (range_shift)
   );
 
-  always_ff @(posedge clk_i) begin
-    shift_context_q <= {shift_context_q[0], alloc_q};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_context_q <= '0;
+    end else begin
+      shift_context_q <= {shift_context_q[ShiftLatency-2:0], alloc_q};
+    end
   end
 
-  assign shift_context = shift_context_q[1];
+  assign shift_context = shift_context_q[ShiftLatency-1];
 
   always_comb begin
     unique case (mode_q[shift_context])
@@ -317,10 +323,14 @@ module ppl_drain
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sat_valid_q   <= 1'b0;
-      sat_last_q    <= 1'b0;
-      total_valid_q <= 1'b0;
-      job_events_q  <= '0;
+      sat_valid_q     <= 1'b0;
+      sat_last_q      <= 1'b0;
+      total_valid_q   <= 1'b0;
+      job_events_q    <= '0;
+      sat_events_q    <= '0;
+      sat_context_q   <= '0;
+      total_events_q  <= '0;
+      total_context_q <= '0;
     end else begin
       sat_valid_q   <= convert_valid;
       sat_last_q    <= convert_valid && convert_last;
@@ -328,21 +338,18 @@ module ppl_drain
       if (sat_valid_q) begin
         job_events_q <= sat_last_q ? '0 : job_events;
       end
+      if (convert_valid) begin
+        sat_events_q  <= SatEventWidth'($countones(convert_sat));
+        sat_context_q <= convert_context;
+      end
+      if (sat_valid_q && sat_last_q) begin
+        total_events_q  <= job_events;
+        total_context_q <= sat_context_q;
+      end
     end
   end
 
   assign job_events = job_events_q + JobEventWidth'(sat_events_q);
-
-  always_ff @(posedge clk_i) begin
-    if (convert_valid) begin
-      sat_events_q  <= SatEventWidth'($countones(convert_sat));
-      sat_context_q <= convert_context;
-    end
-    if (sat_valid_q && sat_last_q) begin
-      total_events_q  <= job_events;
-      total_context_q <= sat_context_q;
-    end
-  end
 
   assign sat_sum = (SatWidth + 1)'(sat_q[total_context_q]) + (SatWidth + 1)'(total_events_q);
 
@@ -367,26 +374,50 @@ module ppl_drain
     end
   end
 
-  // context payload
+  // context setup
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned index = 0; index < Contexts; index++) begin
+        seq_q[index]         <= '0;
+        desc_index_q[index]  <= '0;
+        tag_q[index]         <= '0;
+        addr_q[index]        <= '0;
+        stride_q[index]      <= '0;
+        beats_q[index]       <= '0;
+        buffer_q[index]      <= '0;
+        inverse_q[index]     <= 1'b0;
+        mode_q[index]        <= ModeDynamic;
+        fixed_shift_q[index] <= '0;
+        shift_q[index]       <= '0;
+      end
+    end else begin
+      if (accept) begin
+        seq_q[alloc_q]         <= computed_i.job.seq;
+        desc_index_q[alloc_q]  <= computed_i.job.desc_index;
+        tag_q[alloc_q]         <= computed_i.job.tag;
+        addr_q[alloc_q]        <= computed_i.job.dst_addr;
+        stride_q[alloc_q]      <= computed_i.job.dst_stride;
+        beats_q[alloc_q]       <= DmaBeatsWidth'(computed_i.plan.size >> LaneShift);
+        buffer_q[alloc_q]      <= computed_i.buffer;
+        inverse_q[alloc_q]     <= computed_i.job.inverse;
+        mode_q[alloc_q]        <= computed_i.job.mode;
+        fixed_shift_q[alloc_q] <= computed_i.job.schedule[OutShiftLsb+:OutShiftWidth];
+      end
+      if (range_shift_valid) begin
+        shift_q[shift_context] <= shift;
+      end
+    end
+  end
+
+  // context statistics
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      seq_q[alloc_q]         <= computed_i.job.seq;
-      desc_index_q[alloc_q]  <= computed_i.job.desc_index;
-      tag_q[alloc_q]         <= computed_i.job.tag;
-      addr_q[alloc_q]        <= computed_i.job.dst_addr;
-      stride_q[alloc_q]      <= computed_i.job.dst_stride;
-      beats_q[alloc_q]       <= DmaBeatsWidth'(computed_i.plan.size >> LaneShift);
-      buffer_q[alloc_q]      <= computed_i.buffer;
-      inverse_q[alloc_q]     <= computed_i.job.inverse;
-      mode_q[alloc_q]        <= computed_i.job.mode;
-      fixed_shift_q[alloc_q] <= computed_i.job.schedule[OutShiftLsb+:OutShiftWidth];
-      exponent_q[alloc_q]    <= computed_i.exponent;
-      sat_q[alloc_q]         <= computed_i.sat_count;
+      exponent_q[alloc_q] <= computed_i.exponent;
+      sat_q[alloc_q]      <= computed_i.sat_count;
     end
 
     // a context being set up is never the one being allocated
     if (range_shift_valid) begin
-      shift_q[shift_context]    <= shift;
       exponent_q[shift_context] <= exponent_q[shift_context] + ExpWidth'(shift);
     end
     if (total_valid_q) begin

@@ -52,12 +52,17 @@ module ppl_drain_convert
   logic [AmountWidth-1:0] right_amount;
   logic [AmountWidth-1:0] left_amount;
 
-  always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      round_shift_q <= shift_i;
-    end
-    if (valid_q[0]) begin
-      move_shift_q <= round_shift_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      round_shift_q <= '0;
+      move_shift_q  <= '0;
+    end else begin
+      if (valid_i) begin
+        round_shift_q <= shift_i;
+      end
+      if (valid_q[0]) begin
+        move_shift_q <= round_shift_q;
+      end
     end
   end
 
@@ -70,16 +75,14 @@ module ppl_drain_convert
   // control pipeline
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      last_q  <= '0;
+      valid_q   <= '0;
+      last_q    <= '0;
+      context_q <= '0;
     end else begin
-      valid_q <= {valid_q[Stages-2:0], valid_i};
-      last_q  <= {last_q[Stages-2:0], valid_i && last_i};
+      valid_q   <= {valid_q[Stages-2:0], valid_i};
+      last_q    <= {last_q[Stages-2:0], valid_i && last_i};
+      context_q <= {context_q[Stages-2:0], context_i};
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    context_q <= {context_q[Stages-2:0], context_i};
   end
 
   for (genvar c = 0; c < Components; c++) begin : g_component

@@ -97,31 +97,24 @@ module ppl_drain_window
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned slot = 0; slot < Slots; slot++) begin
-        bank_q[slot] <= '0;
+        bank_q[slot]   <= '0;
+        offset_q[slot] <= '0;
       end
       for (int unsigned row = 0; row < BeatSlots; row++) begin
         row_context_q[row] <= '0;
       end
+      row_last_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < Slots; slot++) begin
         if (insert_slots[slot]) begin
-          bank_q[slot] <= insert_bank_i[slot%BeatSamples];
+          bank_q[slot]   <= insert_bank_i[slot%BeatSamples];
+          offset_q[slot] <= insert_offset_i[slot%BeatSamples];
         end
       end
       if (insert) begin
         row_context_q[tail_q] <= insert_context_i;
+        row_last_q[tail_q]    <= insert_last_i;
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned slot = 0; slot < Slots; slot++) begin
-      if (insert_slots[slot]) begin
-        offset_q[slot] <= insert_offset_i[slot%BeatSamples];
-      end
-    end
-    if (insert) begin
-      row_last_q[tail_q] <= insert_last_i;
     end
   end
 
@@ -218,27 +211,22 @@ module ppl_drain_window
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q    <= '0;
-      read_valid_q <= '0;
-      read_slot_q  <= '0;
+      pending_q     <= '0;
+      read_valid_q  <= '0;
+      read_slot_q   <= '0;
+      read_offset_q <= '0;
+      read_buffer_q <= '0;
     end else begin
       pending_q    <= (pending_q & ~granted) | insert_slots;
       read_valid_q <= grant_valid;
       for (int unsigned bank = 0; bank < NumBanks; bank++) begin
         if (grant_valid[bank]) begin
-          read_slot_q[bank] <= grant_slot[bank];
+          read_slot_q[bank]   <= grant_slot[bank];
+          read_offset_q[bank] <= grant_offset[bank];
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (grant_valid != '0) begin
-      read_buffer_q <= read_buffer_i;
-    end
-    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      if (grant_valid[bank]) begin
-        read_offset_q[bank] <= grant_offset[bank];
+      if (grant_valid != '0) begin
+        read_buffer_q <= read_buffer_i;
       end
     end
   end
@@ -309,14 +297,12 @@ module ppl_drain_window
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_valid_q <= '0;
+      done_valid_q  <= '0;
+      done_buffer_q <= '0;
     end else begin
-      done_valid_q <= {done_valid_q[PoolReadLatency-2:0], finish};
+      done_valid_q  <= {done_valid_q[PoolReadLatency-2:0], finish};
+      done_buffer_q <= {done_buffer_q[PoolReadLatency-2:0], read_buffer_q};
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    done_buffer_q <= {done_buffer_q[PoolReadLatency-2:0], read_buffer_q};
   end
 
   assign done_valid_o = done_valid_q[PoolReadLatency-1];
@@ -336,6 +322,19 @@ module ppl_drain_window
     $error("ppl_drain_window needs a power-of-two number of beats");
   end
 
+  // handshakes
+  a_insert_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      insert_valid_i && !insert_ready_o |=> insert_valid_i && $stable(
+      {insert_bank_i, insert_offset_i, insert_context_i, insert_last_i}
+  ));
+  a_beat_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_valid_o && !beat_ready_i |=> beat_valid_o && $stable(
+      {beat_words_o, beat_context_o, beat_last_o}
+  ));
+
+  // window bookkeeping
   a_read_return :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rdata_i.valid == return_valid);
   a_used_range :

@@ -215,15 +215,25 @@ module ppl_load
       end
     end
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ctx_job_q[c]    <= '0;
+        ctx_buffer_q[c] <= '0;
+      end else begin
+        if (alloc_here) begin
+          ctx_job_q[c] <= planned_i;
+        end
+        if (issue_here && claim_fire) begin
+          ctx_buffer_q[c] <= claim_buffer_i;
+        end
+      end
+    end
+
     always_ff @(posedge clk_i) begin
       if (alloc_here) begin
-        ctx_job_q[c]  <= planned_i;
         ctx_peak_q[c] <= '0;
       end else if (map_valid && map_beat.write && (map_ctx == context_t'(c))) begin
         ctx_peak_q[c] <= ctx_peak_q[c] | map_mag;
-      end
-      if (issue_here && claim_fire) begin
-        ctx_buffer_q[c] <= claim_buffer_i;
       end
     end
   end
