@@ -40,11 +40,16 @@ module ppl_job_queue
   localparam int unsigned SlotWidth = MaxLog2N + 1;
   localparam int unsigned DescBytesLog2 = 5;
   localparam int unsigned SettleCycles = 2;
+  localparam int unsigned SettleWidth = $clog2(SettleCycles + 1);
   localparam int unsigned HalfFetch = (Depth < MaxFetch ? Depth : MaxFetch) / 2;
 
   typedef logic [RingIndexWidth-1:0] index_t;
   typedef logic [FetchWidth-1:0] fetch_count_t;
   typedef logic [CreditWidth-1:0] credit_t;
+  typedef logic [SettleWidth-1:0] settle_t;
+  typedef logic [SlotWidth-1:0] slot_count_t;
+  typedef logic [AddrWidth-1:0] addr_t;
+  typedef logic [SeqWidth-1:0] seq_t;
 
   // fetches in issue order, entry 0 is the one receiving data
   typedef struct packed {
@@ -56,10 +61,9 @@ module ppl_job_queue
   fetch_t       [MaxOutstanding-1:0] fetch_list_q;
   index_t                            fetch_q;
   index_t                            cons_q;
-  logic         [      SeqWidth-1:0] seq_q;
+  seq_t                              seq_q;
   credit_t                           credit_q;
-  fetch_count_t                      arrived_q;
-  logic         [               1:0] settle_q;
+  settle_t                           settle_q;
   logic                              data_ready_q;
   logic                              rd_req_valid_q;
   ppl_dma_req_t                      rd_req_q;
@@ -67,17 +71,26 @@ module ppl_job_queue
   // fetch decision, two registered steps
   index_t                            ring_mask;
   index_t                            slot;
-  logic         [     SlotWidth-1:0] ring_size;
+  slot_count_t                       ring_size;
   index_t                            avail_q;
-  logic         [     SlotWidth-1:0] to_end_q;
-  logic         [     AddrWidth-1:0] addr_q;
+  slot_count_t                       to_end_q;
+  addr_t                             addr_q;
   fetch_count_t                      count_q;
+  fetch_count_t                      count_less_q;
   fetch_count_t                      target_q;
-  logic         [     AddrWidth-1:0] fetch_addr_q;
+  addr_t                             fetch_addr_q;
   fetch_count_t                      avail_clamped;
   fetch_count_t                      to_end_clamped;
   fetch_count_t                      credit_clamped;
+  fetch_count_t                      avail_less;
+  fetch_count_t                      to_end_less;
+  fetch_count_t                      credit_less;
+  logic                              end_below_avail;
+  logic                              credit_below_avail;
+  logic                              credit_below_end;
+  logic                              credit_below_target;
   fetch_count_t                      count_next;
+  fetch_count_t                      count_less_next;
   fetch_count_t                      target_next;
   logic                              check_busy;
   logic                              list_room;
@@ -87,53 +100,136 @@ module ppl_job_queue
   assign slot = fetch_q & ring_mask;
   assign ring_size = SlotWidth'(1) << cfg_i.dring_log2;
 
-  always_ff @(posedge clk_i) begin
-    avail_q  <= cfg_i.dring_prod - fetch_q;
-    to_end_q <= ring_size - SlotWidth'(slot);
-    addr_q   <= cfg_i.dring_base + (AddrWidth'(slot) << DescBytesLog2);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      avail_q  <= '0;
+      to_end_q <= '0;
+      addr_q   <= '0;
+    end else begin
+      avail_q  <= cfg_i.dring_prod - fetch_q;
+      to_end_q <= ring_size - SlotWidth'(slot);
+      addr_q   <= cfg_i.dring_base + (AddrWidth'(slot) << DescBytesLog2);
+    end
   end
 
-  function automatic fetch_count_t clamp(logic [RingIndexWidth-1:0] value);
+  function automatic fetch_count_t clamp(index_t value);
     return (value >= RingIndexWidth'(MaxFetch)) ? fetch_count_t'(MaxFetch) : fetch_count_t'(value);
   endfunction
 
-  assign avail_clamped  = clamp(avail_q);
-  assign to_end_clamped = clamp(RingIndexWidth'(to_end_q));
-  assign credit_clamped = clamp(RingIndexWidth'(credit_q));
+  function automatic fetch_count_t clamp_less(index_t value);
+    return (value >= RingIndexWidth'(MaxFetch)) ? fetch_count_t'(MaxFetch - 1) :
+        fetch_count_t'(value) - 1'b1;
+  endfunction
+
+  assign avail_clamped      = clamp(avail_q);
+  assign to_end_clamped     = clamp(RingIndexWidth'(to_end_q));
+  assign credit_clamped     = clamp(RingIndexWidth'(credit_q));
+  assign avail_less         = clamp_less(avail_q);
+  assign to_end_less        = clamp_less(RingIndexWidth'(to_end_q));
+  assign credit_less        = clamp_less(RingIndexWidth'(credit_q));
+
+  // smallest of three, compares side by side
+  assign end_below_avail    = to_end_clamped < avail_clamped;
+  assign credit_below_avail = credit_clamped < avail_clamped;
+  assign credit_below_end   = credit_clamped < to_end_clamped;
 
   always_comb begin
     target_next = avail_clamped;
-    if (to_end_clamped < target_next) target_next = to_end_clamped;
+    count_less_next = avail_less;
+    credit_below_target = credit_below_avail;
+    if (end_below_avail) begin
+      target_next = to_end_clamped;
+      count_less_next = to_end_less;
+      credit_below_target = credit_below_end;
+    end
+
     count_next = target_next;
-    if (credit_clamped < count_next) count_next = credit_clamped;
+    if (credit_below_target) begin
+      count_next = credit_clamped;
+      count_less_next = credit_less;
+    end
   end
 
-  always_ff @(posedge clk_i) begin
-    target_q     <= target_next;
-    count_q      <= count_next;
-    fetch_addr_q <= addr_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      target_q     <= '0;
+      count_q      <= '0;
+      count_less_q <= '1;
+      fetch_addr_q <= '0;
+    end else begin
+      target_q     <= target_next;
+      count_q      <= count_next;
+      count_less_q <= count_less_next;
+      fetch_addr_q <= addr_q;
+    end
   end
 
   // beat assembly
-  logic                         beat_take;
-  logic                         beat_phase_q;
-  logic         [DataWidth-1:0] low_beat_q;
-  logic                         low_error_q;
-  logic                         head_discard;
-  logic                         desc_done;
-  logic                         fetch_end;
-  logic                         short_end;
-  fetch_count_t                 arrived_next;
-  fetch_count_t                 missing;
-  logic                         job_pop;
+  logic                 beat_take;
+  logic                 beat_phase_q;
+  logic [DataWidth-1:0] low_beat_q;
+  logic                 low_error_q;
+  logic                 head_discard;
+  logic                 desc_done;
+  logic                 fetch_end;
+  logic                 short_end;
+  logic                 job_pop;
 
   assign beat_take = rd_data_valid_i && rd_data_ready_o;
   assign head_discard = fetch_list_q[0].discard;
   assign desc_done = beat_take && beat_phase_q && !head_discard;
   assign fetch_end = beat_take && rd_data_i.last;
-  assign arrived_next = arrived_q + fetch_count_t'(desc_done);
-  assign missing = fetch_list_q[0].count - arrived_next;
   assign job_pop = job_valid_o && job_ready_i;
+
+  // head fetch balance
+  fetch_count_t owed_q;
+  fetch_count_t owed_less_q;
+  fetch_count_t owed_more_q;
+  fetch_count_t missing;
+  fetch_count_t returned;
+  fetch_count_t taken;
+  fetch_count_t head_next;
+
+  // The owed count of the head fetch is held with its neighbours one lower and one higher, and
+  // count_q with count_q - 1. A descriptor or a job pop in the same cycle then selects one of
+  // them, which keeps the credit update to a single adder.
+  assign missing = desc_done ? owed_less_q : owed_q;
+
+  always_comb begin
+    returned = fetch_count_t'(job_pop);
+    if (fetch_end) begin
+      if (desc_done == job_pop) begin
+        returned = owed_q;
+      end else if (desc_done) begin
+        returned = owed_less_q;
+      end else begin
+        returned = owed_more_q;
+      end
+    end
+  end
+
+  assign taken = job_pop ? count_less_q : count_q;
+  assign head_next = fetch_list_q[1].count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q      <= '0;
+      owed_less_q <= '1;
+      owed_more_q <= fetch_count_t'(1);
+    end else if (fetch_end) begin
+      owed_q      <= head_next;
+      owed_less_q <= head_next - 1'b1;
+      owed_more_q <= head_next + 1'b1;
+    end else if (issue && !fetch_list_q[0].valid) begin
+      owed_q      <= count_q;
+      owed_less_q <= count_less_q;
+      owed_more_q <= count_q + 1'b1;
+    end else if (desc_done) begin
+      owed_q      <= owed_less_q;
+      owed_less_q <= owed_less_q - 1'b1;
+      owed_more_q <= owed_q;
+    end
+  end
 
   // A fetch cut short by a read error leaves its tail unread. The fetch index falls back to the
   // consumer index, and a fetch issued behind it is read and dropped because its slots now
@@ -150,8 +246,11 @@ module ppl_job_queue
       (count_q != '0) &&
       ((count_q == target_q) || ((count_q >= fetch_count_t'(HalfFetch)) && !check_busy));
 
-  always_ff @(posedge clk_i) begin
-    if (beat_take && !beat_phase_q) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_beat_q  <= '0;
+      low_error_q <= 1'b0;
+    end else if (beat_take && !beat_phase_q) begin
       low_beat_q  <= rd_data_i.data;
       low_error_q <= rd_data_i.error;
     end
@@ -164,11 +263,15 @@ module ppl_job_queue
   always_comb begin
     list_popped = fetch_list_q;
     if (fetch_end) begin
-      for (int k = 0; k < MaxOutstanding - 1; k++) list_popped[k] = fetch_list_q[k+1];
+      for (int k = 0; k < MaxOutstanding - 1; k++) begin
+        list_popped[k] = fetch_list_q[k+1];
+      end
       list_popped[MaxOutstanding-1] = '0;
     end
     if (short_end) begin
-      for (int k = 0; k < MaxOutstanding; k++) list_popped[k].discard = list_popped[k].valid;
+      for (int k = 0; k < MaxOutstanding; k++) begin
+        list_popped[k].discard = list_popped[k].valid;
+      end
     end
 
     list_entry.valid   = 1'b1;
@@ -184,8 +287,7 @@ module ppl_job_queue
       cons_q         <= '0;
       seq_q          <= '0;
       credit_q       <= credit_t'(Depth);
-      arrived_q      <= '0;
-      settle_q       <= 2'(SettleCycles);
+      settle_q       <= settle_t'(SettleCycles);
       data_ready_q   <= 1'b0;
       rd_req_valid_q <= 1'b0;
       beat_phase_q   <= 1'b0;
@@ -193,13 +295,16 @@ module ppl_job_queue
       data_ready_q <= 1'b1;
 
       if (!cfg_i.enable || issue || short_end) begin
-        settle_q <= 2'(SettleCycles);
+        settle_q <= settle_t'(SettleCycles);
       end else if (settle_q != '0) begin
         settle_q <= settle_q - 1'b1;
       end
 
-      credit_q <= credit_q - (issue ? credit_t'(count_q) : '0) + credit_t'(job_pop) +
-          (fetch_end ? credit_t'(missing) : '0);
+      if (issue) begin
+        credit_q <= credit_q - credit_t'(taken);
+      end else begin
+        credit_q <= credit_q + credit_t'(returned);
+      end
 
       if (desc_done) begin
         cons_q <= cons_q + 1'b1;
@@ -210,12 +315,13 @@ module ppl_job_queue
         beat_phase_q <= !beat_phase_q && !rd_data_i.last;
       end
 
-      arrived_q <= fetch_end ? '0 : arrived_next;
-
       fetch_list_q <= list_popped;
       if (issue) begin
-        if (!list_popped[0].valid) fetch_list_q[0] <= list_entry;
-        else fetch_list_q[1] <= list_entry;
+        if (!list_popped[0].valid) begin
+          fetch_list_q[0] <= list_entry;
+        end else begin
+          fetch_list_q[1] <= list_entry;
+        end
       end
 
       if (rd_req_valid_q && rd_req_ready_i) begin
@@ -238,8 +344,10 @@ module ppl_job_queue
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_req_q <= '0;
+    end else if (issue) begin
       rd_req_q.addr <= fetch_addr_q;
       rd_req_q.beats <= DmaBeatsWidth'(count_q) << 1;
       rd_req_q.stride <= StrideWidth'(1);
@@ -253,12 +361,12 @@ module ppl_job_queue
   assign dring_cons_o    = cons_q;
 
   // checks
-  logic                       check_valid;
-  ppl_job_t                   check_job;
+  logic     check_valid;
+  ppl_job_t check_job;
   // the fill level and ready of the queue are checked by the assertions only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                       fifo_ready;
-  logic     [CreditWidth-1:0] fifo_count;
+  logic     fifo_ready;
+  credit_t  fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ppl_job_queue_check u_check (
@@ -316,6 +424,25 @@ module ppl_job_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       int'(credit_q) + int'(fifo_count) <= int'(Depth));
 
+  // descriptors between the read data and the queue
+  int unsigned checks_inflight;
+  int unsigned reserved;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_inflight <= 0;
+    end else begin
+      checks_inflight <= checks_inflight + int'(desc_done) - int'(check_valid);
+    end
+  end
+
+  assign reserved = (fetch_list_q[0].valid ? int'(owed_q) : 0) +
+      (fetch_list_q[1].valid ? int'(fetch_list_q[1].count) : 0);
+
+  a_credit_conserved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(credit_q) + int'(fifo_count) + checks_inflight + reserved == int'(Depth));
+
   a_list_packed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fetch_list_q[1].valid |-> fetch_list_q[0].valid);
@@ -334,9 +461,20 @@ module ppl_job_queue
   a_own_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_take |-> rd_data_i.tag == '0);
 
-  a_arrivals_bounded :
+  a_owed_bounded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fetch_list_q[0].valid |-> arrived_q <= fetch_list_q[0].count);
+      fetch_list_q[0].valid |-> owed_q <= fetch_list_q[0].count);
+
+  a_owed_neighbours :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      owed_less_q == fetch_count_t'(owed_q - 1'b1) && owed_more_q == fetch_count_t'(owed_q + 1'b1));
+
+  a_count_less :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_less_q == fetch_count_t'(count_q - 1'b1));
+
+  a_settle_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) settle_q <= settle_t'(SettleCycles));
 
   a_fetch_bounds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -31,9 +31,17 @@ module ppl_job_queue_check
   localparam int unsigned NumFactors = 1 << FactorIndexWidth;
   localparam int unsigned PassShiftWidth = 3;
   localparam int unsigned NumPassShifts = 8;
+  localparam int unsigned PassCountWidth = 4;
+  localparam int unsigned AlignWidth = 4;
+  localparam int unsigned DescAddrWidth = $bits(desc_i.src_addr);
+  localparam int unsigned MinOfdmLog2 = 7;
+  localparam int unsigned MinPrecodingP2 = 2;
 
+  typedef logic [$bits(desc_i.p2)-1:0] p2_t;
+  typedef logic [PassCountWidth-1:0] pass_count_t;
   typedef logic [NumFactors-1:0][MaxLog2N-1:0] odd_table_t;
-  typedef logic [NumFactors-1:0][3:0] limit_table_t;
+  typedef logic [NumFactors-1:0][$bits(p2_t)-1:0] limit_table_t;
+  typedef logic [NumFactors-1:0][PassCountWidth-1:0] pass_table_t;
 
   // 3^p3 * 5^p5 - 1 for every exponent pair, index {p3, p5}
   function automatic odd_table_t odd_part_table();
@@ -41,8 +49,12 @@ module ppl_job_queue_check
     for (int p3 = 0; p3 < 8; p3++) begin
       for (int p5 = 0; p5 < 4; p5++) begin
         longint odd = 1;
-        for (int k = 0; k < p3; k++) odd = odd * 3;
-        for (int k = 0; k < p5; k++) odd = odd * 5;
+        for (int k = 0; k < p3; k++) begin
+          odd = odd * 3;
+        end
+        for (int k = 0; k < p5; k++) begin
+          odd = odd * 5;
+        end
         table_value[p3*4+p5] = (odd <= longint'(MaxN)) ? MaxLog2N'(odd - 1) : '0;
       end
     end
@@ -55,12 +67,29 @@ module ppl_job_queue_check
     for (int p3 = 0; p3 < 8; p3++) begin
       for (int p5 = 0; p5 < 4; p5++) begin
         longint odd = 1;
-        for (int k = 0; k < p3; k++) odd = odd * 3;
-        for (int k = 0; k < p5; k++) odd = odd * 5;
-        table_value[p3*4+p5] = '0;
-        for (int p2 = 0; p2 < 16; p2++) begin
-          if ((odd << p2) <= longint'(MaxPrecodingSize)) table_value[p3*4+p5] = 4'(p2);
+        for (int k = 0; k < p3; k++) begin
+          odd = odd * 3;
         end
+        for (int k = 0; k < p5; k++) begin
+          odd = odd * 5;
+        end
+        table_value[p3*4+p5] = '0;
+        for (int p2 = 0; p2 < (1 << $bits(p2_t)); p2++) begin
+          if ((odd << p2) <= longint'(MaxPrecodingSize)) begin
+            table_value[p3*4+p5] = p2_t'(p2);
+          end
+        end
+      end
+    end
+    return table_value;
+  endfunction
+
+  // passes of the 3- and 5-groups, p3 + p5 for index {p3, p5}
+  function automatic pass_table_t odd_pass_table();
+    pass_table_t table_value;
+    for (int p3 = 0; p3 < 8; p3++) begin
+      for (int p5 = 0; p5 < 4; p5++) begin
+        table_value[p3*4+p5] = PassCountWidth'(p3 + p5);
       end
     end
     return table_value;
@@ -68,43 +97,44 @@ module ppl_job_queue_check
 
   localparam odd_table_t OddMinusOne = odd_part_table();
   localparam limit_table_t P2Limit = p2_limit_table();
+  localparam pass_table_t OddPasses = odd_pass_table();
 
   // stage 1: size, mode, stride and alignment
-  logic                            s1_valid_q;
-  ppl_job_t                        s1_job_q;
-  logic                            s1_fetch_bad_q;
-  logic                            s1_size_bad_q;
-  logic                            s1_mode_bad_q;
-  logic                            s1_reserved_bad_q;
-  logic                            s1_stride_bad_q;
-  logic                            s1_align_bad_q;
-  logic                            s1_high_bad_q;
-  logic     [                 3:0] s1_passes_q;
-  logic     [   SpanSizeWidth-1:0] s1_n_minus_one_q;
-  logic     [   NumPassShifts-1:0] s1_shift_used_q;
+  logic                               s1_valid_q;
+  ppl_job_t                           s1_job_q;
+  logic                               s1_fetch_bad_q;
+  logic                               s1_size_bad_q;
+  logic                               s1_mode_bad_q;
+  logic                               s1_reserved_bad_q;
+  logic                               s1_stride_bad_q;
+  logic                               s1_align_bad_q;
+  logic                               s1_high_bad_q;
+  pass_count_t                        s1_passes_q;
+  logic        [   SpanSizeWidth-1:0] s1_n_minus_one_q;
+  logic        [   NumPassShifts-1:0] s1_shift_used_q;
 
-  logic     [FactorIndexWidth-1:0] factor_index;
-  logic                            ofdm_size;
-  logic                            precoding_size;
-  logic     [                 3:0] p2_passes;
-  logic     [   SpanSizeWidth-1:0] odd_shifted;
-  logic     [   SpanSizeWidth-1:0] low_ones;
-  logic     [   NumPassShifts-1:0] shift_used;
+  logic        [FactorIndexWidth-1:0] factor_index;
+  logic                               ofdm_size;
+  logic                               precoding_size;
+  pass_count_t                        p2_passes;
+  logic        [   SpanSizeWidth-1:0] odd_shifted;
+  logic        [   SpanSizeWidth-1:0] low_ones;
+  logic        [   NumPassShifts-1:0] shift_used;
 
   assign factor_index = {desc_i.p3, desc_i.p5};
-  assign ofdm_size = (desc_i.p2 >= 4'd7) && (desc_i.p2 <= 4'(MaxLog2N)) && (desc_i.p3 == '0) &&
-      (desc_i.p5 == '0);
-  assign precoding_size = (desc_i.p2 >= 4'd2) && (desc_i.p3 != '0) &&
+  assign ofdm_size = (desc_i.p2 >= p2_t'(MinOfdmLog2)) && (desc_i.p2 <= p2_t'(MaxLog2N)) &&
+      (desc_i.p3 == '0) && (desc_i.p5 == '0);
+  assign precoding_size = (desc_i.p2 >= p2_t'(MinPrecodingP2)) && (desc_i.p3 != '0) &&
       (desc_i.p2 <= P2Limit[factor_index]);
 
   always_comb begin
     unique case (desc_i.p2)
-      4'd0: p2_passes = 4'd0;
-      4'd1, 4'd2, 4'd3: p2_passes = 4'd1;
-      4'd4, 4'd5, 4'd6: p2_passes = 4'd2;
-      4'd7, 4'd8, 4'd9: p2_passes = 4'd3;
-      4'd10, 4'd11, 4'd12: p2_passes = 4'd4;
-      default: p2_passes = 4'd5;
+      p2_t'(0): p2_passes = pass_count_t'(0);
+      p2_t'(1), p2_t'(2), p2_t'(3): p2_passes = pass_count_t'(1);
+      p2_t'(4), p2_t'(5), p2_t'(6): p2_passes = pass_count_t'(2);
+      p2_t'(7), p2_t'(8), p2_t'(9): p2_passes = pass_count_t'(3);
+      p2_t'(10), p2_t'(11), p2_t'(12): p2_passes = pass_count_t'(4);
+      default: p2_passes = pass_count_t'(5);
     endcase
   end
 
@@ -126,8 +156,20 @@ module ppl_job_queue_check
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (valid_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_job_q <= '0;
+      s1_fetch_bad_q <= 1'b0;
+      s1_size_bad_q <= 1'b0;
+      s1_mode_bad_q <= 1'b0;
+      s1_reserved_bad_q <= 1'b0;
+      s1_stride_bad_q <= 1'b0;
+      s1_align_bad_q <= 1'b0;
+      s1_high_bad_q <= 1'b0;
+      s1_passes_q <= '0;
+      s1_n_minus_one_q <= '0;
+      s1_shift_used_q <= '0;
+    end else if (valid_i) begin
       s1_job_q.seq <= seq_i;
       s1_job_q.desc_index <= desc_index_i;
       // the contents of a descriptor with an error beat are unknown, so its tag is not kept
@@ -150,10 +192,11 @@ module ppl_job_queue_check
       s1_mode_bad_q <= (desc_i.mode == ModeReserved);
       s1_reserved_bad_q <= (desc_i.mode == ModeFixed) && (desc_i.schedule_reserved != '0);
       s1_stride_bad_q <= (desc_i.src_stride == '0) || (desc_i.dst_stride == '0);
-      s1_align_bad_q <= (desc_i.src_addr[3:0] != '0) || (desc_i.dst_addr[3:0] != '0);
-      s1_high_bad_q <= (desc_i.src_addr[63:AddrWidth] != '0) ||
-          (desc_i.dst_addr[63:AddrWidth] != '0);
-      s1_passes_q <= p2_passes + 4'(desc_i.p3) + 4'(desc_i.p5);
+      s1_align_bad_q <= (desc_i.src_addr[AlignWidth-1:0] != '0) ||
+          (desc_i.dst_addr[AlignWidth-1:0] != '0);
+      s1_high_bad_q <= (desc_i.src_addr[DescAddrWidth-1:AddrWidth] != '0) ||
+          (desc_i.dst_addr[DescAddrWidth-1:AddrWidth] != '0);
+      s1_passes_q <= p2_passes + OddPasses[factor_index];
       s1_n_minus_one_q <= odd_shifted | low_ones;
       s1_shift_used_q <= shift_used;
     end
@@ -178,12 +221,19 @@ module ppl_job_queue_check
       (s1_reserved_bad_q || ((s1_shift_used_q & ~passes_mask) != '0));
 
   always_comb begin
-    if (s1_fetch_bad_q) s1_error = ErrFetch;
-    else if (s1_size_bad_q) s1_error = ErrSize;
-    else if (s1_mode_bad_q) s1_error = ErrMode;
-    else if (schedule_bad) s1_error = ErrSchedule;
-    else if (s1_stride_bad_q) s1_error = ErrStride;
-    else s1_error = ErrNone;
+    if (s1_fetch_bad_q) begin
+      s1_error = ErrFetch;
+    end else if (s1_size_bad_q) begin
+      s1_error = ErrSize;
+    end else if (s1_mode_bad_q) begin
+      s1_error = ErrMode;
+    end else if (schedule_bad) begin
+      s1_error = ErrSchedule;
+    end else if (s1_stride_bad_q) begin
+      s1_error = ErrStride;
+    end else begin
+      s1_error = ErrNone;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -194,8 +244,16 @@ module ppl_job_queue_check
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_job_q <= '0;
+      s2_error_q <= ErrNone;
+      s2_address_bad_q <= 1'b0;
+      s2_src_low_q <= '0;
+      s2_src_high_q <= '0;
+      s2_dst_low_q <= '0;
+      s2_dst_high_q <= '0;
+    end else if (s1_valid_q) begin
       s2_job_q <= s1_job_q;
       s2_error_q <= s1_error;
       s2_address_bad_q <= s1_align_bad_q || s1_high_bad_q;
@@ -222,8 +280,14 @@ module ppl_job_queue_check
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (s2_valid_q) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_job_q <= '0;
+      s3_error_q <= ErrNone;
+      s3_address_bad_q <= 1'b0;
+      s3_src_span_q <= '0;
+      s3_dst_span_q <= '0;
+    end else if (s2_valid_q) begin
       s3_job_q <= s2_job_q;
       s3_error_q <= s2_error_q;
       s3_address_bad_q <= s2_address_bad_q;
@@ -248,9 +312,13 @@ module ppl_job_queue_check
   assign span_bad = src_end[AddrWidth] || dst_end[AddrWidth];
 
   always_comb begin
-    if (s3_error_q != ErrNone) final_error = s3_error_q;
-    else if (s3_address_bad_q || span_bad) final_error = ErrAddress;
-    else final_error = ErrNone;
+    if (s3_error_q != ErrNone) begin
+      final_error = s3_error_q;
+    end else if (s3_address_bad_q || span_bad) begin
+      final_error = ErrAddress;
+    end else begin
+      final_error = ErrNone;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -261,8 +329,10 @@ module ppl_job_queue_check
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (s3_valid_q) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_job_q <= '0;
+    end else if (s3_valid_q) begin
       s4_job_q       <= s3_job_q;
       s4_job_q.error <= final_error;
     end
@@ -276,6 +346,10 @@ module ppl_job_queue_check
   a_pipeline_depth :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##4 valid_o);
 
+  a_passes_fit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_valid_q && !s1_size_bad_q |-> s1_passes_q <= pass_count_t'(NumPassShifts));
+
   a_error_code_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_o |-> job_o.error inside {ErrNone, ErrSize, ErrMode, ErrSchedule, ErrStride,
@@ -285,7 +359,7 @@ module ppl_job_queue_check
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_o && job_o.error == ErrNone |-> job_o.mode != ModeReserved &&
       job_o.src_stride != '0 && job_o.dst_stride != '0 &&
-      job_o.src_addr[3:0] == '0 && job_o.dst_addr[3:0] == '0);
+      job_o.src_addr[AlignWidth-1:0] == '0 && job_o.dst_addr[AlignWidth-1:0] == '0);
 
   a_fetch_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
