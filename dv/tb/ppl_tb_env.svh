@@ -134,12 +134,53 @@ virtual class ppl_tb_test;
   ppl_tb_env env;
   longint unsigned cycle_limit = 1_000_000;
 
+  ppl_tb_job template;
+  int unsigned copies_made;
+
+  // irq_o edges by falling-edge cycle
+  longint unsigned irq_rises[$];
+  longint unsigned irq_falls[$];
+
   function new(string name, ppl_tb_env env);
     this.name = name;
     this.env  = env;
   endfunction
 
   pure virtual task body();
+
+  // Copies of one 12-point descriptor, each broken in one of three ways, because a
+  // randomize() call per descriptor would cost more than the simulation.
+  function ppl_tb_job rejected_copy();
+    ppl_tb_job job = new();
+    if (template == null) template = env.gen.legal_size(ppl_tb_sizes::make(2, 1), 0);
+    job.desc = template.desc;
+    job.stimulus = template.stimulus;
+    job.desc.tag = 16'(copies_made * 40503 + 1);
+    case (copies_made % 3)
+      0: job.desc.mode = ModeReserved;
+      1: job.desc.src_stride = 0;
+      default: job.desc.p2 = 1;
+    endcase
+    copies_made++;
+    return job;
+  endfunction
+
+  task watch_irq();
+    bit level = 0;
+    forever begin
+      @(negedge env.vif.clk);
+      if ((env.vif.irq === 1'b1) != level) begin
+        level = !level;
+        if (level) irq_rises.push_back(env.vif.cycle);
+        else irq_falls.push_back(env.vif.cycle);
+      end
+    end
+  endtask
+
+  function longint unsigned edge_after(longint unsigned edges[$], longint unsigned from);
+    foreach (edges[k]) if (edges[k] >= from) return edges[k];
+    return 0;
+  endfunction
 
   // record B cycle
   task record_due(ppl_tb_job job, output longint unsigned due);

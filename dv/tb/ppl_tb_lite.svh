@@ -6,6 +6,10 @@ class ppl_tb_lite_txn;
   logic [1:0] resp;
   logic [31:0] rdata;
   bit eager;
+  // delays below are kept as set instead of drawn
+  bit preset;
+  // AW and W may go out while the write before still waits for its B
+  bit early;
   bit done;
   bit aborted;
   longint unsigned start;
@@ -25,6 +29,7 @@ class ppl_tb_lite;
   mailbox #(ppl_tb_lite_txn) write_box = new();
   mailbox #(ppl_tb_lite_txn) read_box = new();
   ppl_tb_lite_txn write_txn;
+  ppl_tb_lite_txn early_write;
   ppl_tb_lite_txn read_txn;
   int unsigned max_delay = 3;
   bit trace;
@@ -103,11 +108,16 @@ class ppl_tb_lite;
       write_txn.aborted = 1;
       write_txn.done = 1;
     end
+    if (early_write != null) begin
+      early_write.aborted = 1;
+      early_write.done = 1;
+    end
     if (read_txn != null) begin
       read_txn.aborted = 1;
       read_txn.done = 1;
     end
     write_txn = null;
+    early_write = null;
     read_txn = null;
     drive = '0;
   endfunction
@@ -168,12 +178,22 @@ class ppl_tb_lite;
   function void commit(longint unsigned cycle);
     if (write_txn != null) begin
       bit both_before = write_txn.aw_sent && write_txn.w_sent;
-      if (aw_fire) write_txn.aw_sent = 1;
-      if (w_fire) write_txn.w_sent = 1;
+      bit early_before = early_write != null && early_write.aw_sent && early_write.w_sent;
+
+      // AW and W go to the early write once the oldest has sent its own
+      if (aw_fire && !write_txn.aw_sent) write_txn.aw_sent = 1;
+      else if (aw_fire && early_write != null) early_write.aw_sent = 1;
+      if (w_fire && !write_txn.w_sent) write_txn.w_sent = 1;
+      else if (w_fire && early_write != null) early_write.w_sent = 1;
       if (!both_before && write_txn.aw_sent && write_txn.w_sent) begin
         write_txn.accept_cycle = cycle;
         write_txn.start = cycle;
       end
+      if (early_write != null && !early_before && early_write.aw_sent && early_write.w_sent) begin
+        early_write.accept_cycle = cycle;
+        early_write.start = cycle;
+      end
+
       if (b_fire && both_before) begin
         write_txn.resp = rsp.b_resp;
         if (trace)
@@ -187,7 +207,8 @@ class ppl_tb_lite;
           );
         write_txn.done_cycle = cycle;
         write_txn.done = 1;
-        write_txn = null;
+        write_txn = early_write;
+        early_write = null;
       end
     end
     if (read_txn != null) begin
@@ -211,18 +232,30 @@ class ppl_tb_lite;
     end
   endfunction
 
+  function void draw_delays(ppl_tb_lite_txn txn, longint unsigned cycle);
+    int unsigned order = rng.range(0, 2);
+    txn.start = cycle;
+    if (txn.preset) return;
+    txn.aw_delay = 0;
+    txn.w_delay = 0;
+    txn.ready_delay = 0;
+    if (!txn.eager && max_delay > 0) begin
+      if (order == 1) txn.w_delay = rng.range(1, max_delay);
+      if (order == 2) txn.aw_delay = rng.range(1, max_delay);
+      txn.ready_delay = rng.range(0, max_delay);
+      order_count[order]++;
+    end
+  endfunction
+
   function void drive_next(longint unsigned cycle);
-    if (write_txn == null && write_box.try_get(write_txn)) begin
-      int unsigned order = rng.range(0, 2);
-      write_txn.start = cycle;
-      write_txn.aw_delay = 0;
-      write_txn.w_delay = 0;
-      write_txn.ready_delay = 0;
-      if (!write_txn.eager && max_delay > 0) begin
-        if (order == 1) write_txn.w_delay = rng.range(1, max_delay);
-        if (order == 2) write_txn.aw_delay = rng.range(1, max_delay);
-        write_txn.ready_delay = rng.range(0, max_delay);
-        order_count[order]++;
+    ppl_tb_lite_txn next;
+    ppl_tb_lite_txn sender;
+
+    if (write_txn == null && write_box.try_get(write_txn)) draw_delays(write_txn, cycle);
+    if (write_txn != null && early_write == null && write_txn.aw_sent && write_txn.w_sent) begin
+      if (write_box.try_peek(next) && next.early) begin
+        void'(write_box.try_get(early_write));
+        draw_delays(early_write, cycle);
       end
     end
     if (read_txn == null && read_box.try_get(read_txn)) begin
@@ -239,12 +272,18 @@ class ppl_tb_lite;
     drive.w_valid  = 0;
     drive.b_ready  = 0;
     if (write_txn != null) begin
-      drive.aw.addr = write_txn.addr;
-      drive.aw.prot = 0;
-      drive.w.data = write_txn.data;
-      drive.w.strb = write_txn.strb;
-      drive.aw_valid = !write_txn.aw_sent && cycle - write_txn.start >= write_txn.aw_delay;
-      drive.w_valid = !write_txn.w_sent && cycle - write_txn.start >= write_txn.w_delay;
+      sender = write_txn.aw_sent ? early_write : write_txn;
+      if (sender != null) begin
+        drive.aw.addr  = sender.addr;
+        drive.aw.prot  = 0;
+        drive.aw_valid = !sender.aw_sent && cycle - sender.start >= sender.aw_delay;
+      end
+      sender = write_txn.w_sent ? early_write : write_txn;
+      if (sender != null) begin
+        drive.w.data  = sender.data;
+        drive.w.strb  = sender.strb;
+        drive.w_valid = !sender.w_sent && cycle - sender.start >= sender.w_delay;
+      end
       drive.b_ready = write_txn.aw_sent && write_txn.w_sent &&
           cycle - write_txn.start >= write_txn.ready_delay;
     end

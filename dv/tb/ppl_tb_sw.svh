@@ -31,6 +31,10 @@ class ppl_tb_sw;
   int unsigned wait_limit = 400000;
   bit [31:0] ctrl_irq = 0;
 
+  // post() may ring the doorbell when the ring holds only unannounced descriptors
+  bit kick_when_full = 0;
+  int unsigned full_kicks;
+
   int unsigned records_good;
   int unsigned records_failed;
   int unsigned irq_seen;
@@ -165,6 +169,9 @@ class ppl_tb_sw;
     records_consumed = 0;
   endfunction
 
+  // A ring full of descriptors that were never announced drains only after a doorbell,
+  // which a test that holds descriptors back must not get unasked, so post() rings it
+  // only with kick_when_full set and counts it.
   task post(ppl_tb_job job);
     longint unsigned slot_addr;
 
@@ -172,7 +179,19 @@ class ppl_tb_sw;
     // and a stale copy would kick descriptors that the test is still holding back.
     if (dring_full()) read_dring_cons();
     for (int unsigned polls = 0; dring_full(); polls++) begin
-      if (posted_unkicked() != 0) kick();
+      if (posted_unkicked() != 0) begin
+        if (!kick_when_full) begin
+          ppl_tb_log::error($sformatf(
+                            "post() found the descriptor ring full with descriptors %0d to %0d not announced",
+                            kicked,
+                            16'(prod - 1)
+                            ));
+          return;
+        end
+        full_kicks++;
+        $display("sw: descriptor ring full, DRING_PROD written to %0d by post()", prod);
+        kick();
+      end
       if (polls * 8 > wait_limit) begin
         ppl_tb_log::error("descriptor ring never drained");
         return;
@@ -200,6 +219,14 @@ class ppl_tb_sw;
     kick_cycle = txn.accept_cycle;
     kicked = prod;
   endtask
+
+  function bit in_dring(longint unsigned addr);
+    return addr >= dring_base && addr < dring_base + (longint'(32) << dring_log2);
+  endfunction
+
+  function bit in_cring(longint unsigned addr);
+    return addr >= cring_base && addr < cring_base + (longint'(16) << cring_log2);
+  endfunction
 
   function bit expected_phase(bit [15:0] number);
     return !number[cring_log2];
@@ -256,6 +283,7 @@ class ppl_tb_sw;
     handled = 0;
     read_reg(RegCringProd, value);
     producer = value[15:0];
+    if (value[31:16] != 0) ppl_tb_log::error($sformatf("CRING_PROD reads 0x%08h", value));
 
     // A record found by its phase can be ahead of CRING_PROD until its write response
     // returns, by at most the records whose writes are in flight.

@@ -10,10 +10,6 @@ class ppl_test_cring_ahead extends ppl_tb_test;
     super.new("cring_ahead", env);
   endfunction
 
-  function bit in_cring(longint unsigned addr);
-    return addr >= env.sw.cring_base && addr < env.sw.cring_base + (longint'(16) << env.sw.cring_log2);
-  endfunction
-
   // record AWs by first presentation, numbered from the last ring setup
   task watch_records();
     bit held = 0;
@@ -23,7 +19,7 @@ class ppl_test_cring_ahead extends ppl_tb_test;
         held = 0;
         continue;
       end
-      if (env.vif.axi_req.aw_valid && !held && in_cring(env.vif.axi_req.aw.addr))
+      if (env.vif.axi_req.aw_valid && !held && env.sw.in_cring(env.vif.axi_req.aw.addr))
         record_aws.push_back(env.vif.cycle);
       held = env.vif.axi_req.aw_valid && !env.vif.axi_rsp.aw_ready;
     end

@@ -2,27 +2,9 @@ class ppl_test_driver_indices extends ppl_tb_test;
   localparam int unsigned WrapJobs = 65_600;
   localparam int unsigned IndexRange = 1 << 16;
 
-  ppl_tb_job   template;
-  int unsigned made;
-
   function new(ppl_tb_env env);
     super.new("driver_indices", env);
     cycle_limit = 4_000_000;
-  endfunction
-
-  // copies of one 12-point descriptor, each broken in one of three ways
-  function ppl_tb_job rejected_copy();
-    ppl_tb_job job = new();
-    job.desc = template.desc;
-    job.stimulus = template.stimulus;
-    job.desc.tag = 16'(made * 7919 + 3);
-    case (made % 3)
-      0: job.desc.mode = ModeReserved;
-      1: job.desc.src_stride = 0;
-      default: job.desc.p2 = 1;
-    endcase
-    made++;
-    return job;
   endfunction
 
   // The first batch is collected by run_jobs with no jobs, which leaves the local
@@ -52,6 +34,41 @@ class ppl_test_driver_indices extends ppl_tb_test;
     env.sw.run_jobs(none);
     env.sw.wait_idle();
     env.sw.expect_reg(RegDringCons, 32'(env.sw.prod));
+  endtask
+
+  // A ring full of descriptors that were never announced drains only through the
+  // doorbell that post() rings when the test allows it, once, and counts.
+  task post_into_full_ring();
+    ppl_tb_job none[$];
+    bit [15:0] first;
+    int unsigned kicks_before;
+    env.setup_rings(3, 4);
+    env.sw.enable();
+    first = env.sw.kicked;
+    for (int unsigned k = 0; k < 8; k++) env.sw.post(rejected_copy());
+    env.cycles(200);
+    env.sw.expect_reg(RegDringCons, 0);
+
+    kicks_before = env.sw.full_kicks;
+    env.sw.kick_when_full = 1;
+    env.sw.post(rejected_copy());
+    env.sw.kick_when_full = 0;
+    fail_if(env.sw.full_kicks != kicks_before + 1, $sformatf(
+            "post() into a ring full of %0d unannounced descriptors rang the doorbell %0d times",
+            8,
+            env.sw.full_kicks - kicks_before
+            ));
+    fail_if(env.sw.kicked != 16'(first + 8), $sformatf(
+            "post() into a full ring announced descriptors up to %0d, expected %0d",
+            env.sw.kicked,
+            16'(first + 8)
+            ));
+
+    env.sw.kick();
+    env.sw.run_jobs(none);
+    env.sw.wait_idle();
+    env.sw.expect_reg(RegDringCons, 9);
+    env.sw.expect_reg(RegCringProd, 9);
   endtask
 
   // legal jobs at the start and on both sides of the wrap
@@ -93,8 +110,8 @@ class ppl_test_driver_indices extends ppl_tb_test;
   endtask
 
   task body();
-    template = env.gen.legal_size(ppl_tb_sizes::make(2, 1), 0);
     post_after_collect();
+    post_into_full_ring();
     run_past_wrap();
     env.sw.disable_engine();
   endtask

@@ -1,28 +1,19 @@
 class ppl_test_read_update extends ppl_tb_test;
   localparam int unsigned ResponseDelay = 24;
   localparam int MaxOffset = 2;
+  localparam int unsigned MeetRepeats = 4;
 
-  longint unsigned rises[$];
   longint unsigned latency;
   bit calibrated;
-  int unsigned at_update[2];
-  int unsigned after_update[2];
   // counter updates as the last read accept that returns the old value
   longint unsigned update_latency[string];
-  int unsigned counter_at_update[string];
+  // reads accepted in the update cycle and in the one after it
+  int unsigned at_update[string];
+  int unsigned after_update[string];
 
   function new(ppl_tb_env env);
     super.new("read_update", env);
   endfunction
-
-  task watch_irq();
-    bit level = 0;
-    forever begin
-      @(negedge env.vif.clk);
-      if ((env.vif.irq === 1'b1) && !level) rises.push_back(env.vif.cycle);
-      level = env.vif.irq === 1'b1;
-    end
-  endtask
 
   // read accepted in the given cycle when the port is free
   task read_at(longint unsigned cycle, logic [LiteAddrWidth-1:0] addr, output ppl_tb_lite_txn txn);
@@ -125,7 +116,6 @@ class ppl_test_read_update extends ppl_tb_test;
       return;
     end
     update_latency[key] = high;
-    counter_at_update[key] = 0;
     $display("read_update: register %s updates %0d cycles after the record response is due", key,
              high);
   endtask
@@ -168,7 +158,7 @@ class ppl_test_read_update extends ppl_tb_test;
     end
     for (int unsigned polls = 0; polls < 2000 && !job.record_acked; polls++) env.cycles(1);
     env.cycles(8);
-    foreach (rises[k]) if (rises[k] >= started && rise == 0) rise = rises[k];
+    rise = edge_after(irq_rises, started);
     if (rise == 0) begin
       ppl_tb_log::error($sformatf("%s: irq_o never rose for IRQ_STATUS.%s", job.describe(), field));
       return;
@@ -184,9 +174,10 @@ class ppl_test_read_update extends ppl_tb_test;
         "irq_o rose %0d cycles after the record response was due, earlier %0d", rise - due, latency
         ));
 
+    if (addr == RegIrqStatus) update = rise;
+    if (first.accept_cycle == update) at_update[key]++;
+    if (first.accept_cycle == update + 1) after_update[key]++;
     if (addr == RegIrqStatus) begin
-      if (first.accept_cycle == rise) at_update[error]++;
-      if (first.accept_cycle == rise + 1) after_update[error]++;
       fail_if(first.rdata != ((first.accept_cycle > rise) ? new_value : old_value), $sformatf(
               "IRQ_STATUS read accepted in cycle %0d returned 0x%0h, IRQ_STATUS.%s set at the edge of cycle %0d",
               first.accept_cycle,
@@ -195,7 +186,6 @@ class ppl_test_read_update extends ppl_tb_test;
               rise
               ));
     end else begin
-      if (first.accept_cycle == update) counter_at_update[key]++;
       fail_if(first.rdata != ((first.accept_cycle > update) ? new_value : old_value), $sformatf(
               "register %s read accepted in cycle %0d returned 0x%0h, old 0x%0h, new 0x%0h, updated in cycle %0d",
               key,
@@ -221,8 +211,20 @@ class ppl_test_read_update extends ppl_tb_test;
     env.sw.run_jobs(none);
   endtask
 
+  // the window once, then the update cycle and the one after it until each has MeetRepeats
+  function void plan_offsets(ref int offsets[$]);
+    for (int offset = -MaxOffset; offset <= MaxOffset; offset++) offsets.push_back(offset);
+    for (int unsigned round = 1; round < MeetRepeats; round++) begin
+      offsets.push_back(0);
+      offsets.push_back(1);
+    end
+  endfunction
+
   task body();
     logic [LiteAddrWidth-1:0] regs[3] = '{RegIrqStatus, RegCringProd, RegErrCount};
+    int offsets[$];
+    string keys[$];
+    plan_offsets(offsets);
     fork
       watch_irq();
     join_none
@@ -237,30 +239,30 @@ class ppl_test_read_update extends ppl_tb_test;
     calibrate_counter(1, RegCringProd);
     calibrate_counter(1, RegErrCount);
     foreach (regs[r]) begin
-      for (int offset = -MaxOffset; offset <= MaxOffset; offset++) begin
-        for (int error = 0; error < 2; error++) begin
-          if (regs[r] == RegErrCount && !error) continue;
-          trial(error[0], regs[r], offset);
+      for (int error = 0; error < 2; error++) begin
+        if (regs[r] == RegErrCount && !error) continue;
+        keys.push_back(counter_key(regs[r], error[0]));
+        foreach (offsets[k]) begin
+          trial(error[0], regs[r], offsets[k]);
           collect();
         end
       end
     end
     env.mem.b_delay_min = 0;
     env.mem.b_delay_max = 0;
-    $display(
-        "read_update: IRQ_STATUS reads at the update edge %0d CPL and %0d ERR, one cycle later %0d and %0d",
-        at_update[0], at_update[1], after_update[0], after_update[1]);
-    foreach (counter_at_update[key]) begin
-      $display("read_update: register %s read in its update cycle %0d times", key,
-               counter_at_update[key]);
-      fail_if(counter_at_update[key] == 0, $sformatf(
-              "register %s never read in the cycle of its update", key));
+    foreach (keys[k]) begin
+      int unsigned at = at_update.exists(keys[k]) ? at_update[keys[k]] : 0;
+      int unsigned after = after_update.exists(keys[k]) ? after_update[keys[k]] : 0;
+      $display("read_update: register %s read in its update cycle %0d times, one cycle later %0d",
+               keys[k], at, after);
+      fail_if(at < MeetRepeats || after < MeetRepeats, $sformatf(
+              "register %s read %0d times in its update cycle and %0d times one cycle later, planned %0d each",
+              keys[k],
+              at,
+              after,
+              MeetRepeats
+              ));
     end
-    fail_if(counter_at_update.size() != 3, "counter update cycles not calibrated");
-    foreach (at_update[e])
-      fail_if(
-          at_update[e] == 0 || after_update[e] == 0, $sformatf(
-          "IRQ_STATUS.%s never read at the edge that sets it and one cycle later", e ? "ERR" : "CPL"
-          ));
+    fail_if(update_latency.size() != 3, "counter update cycles not calibrated");
   endtask
 endclass

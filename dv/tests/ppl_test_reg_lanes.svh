@@ -1,8 +1,6 @@
 class ppl_test_reg_lanes extends ppl_tb_test;
   localparam int unsigned SettleCycles = 2000;
 
-  ppl_tb_job template;
-
   function new(ppl_tb_env env);
     super.new("reg_lanes", env);
   endfunction
@@ -20,15 +18,6 @@ class ppl_test_reg_lanes extends ppl_tb_test;
     fail_if(value != expected, $sformatf(
             "0x%03h reads 0x%08h after %s, expected 0x%08h", addr, value, what, expected));
   endtask
-
-  function ppl_tb_job rejected_copy(int unsigned n);
-    ppl_tb_job job = new();
-    job.desc = template.desc;
-    job.stimulus = template.stimulus;
-    job.desc.tag = 16'(n * 97 + 5);
-    job.desc.mode = ModeReserved;
-    return job;
-  endfunction
 
   // A size write without WSTRB[0] is ignored whatever the other lanes hold, and so it
   // clears no index.
@@ -80,11 +69,7 @@ class ppl_test_reg_lanes extends ppl_tb_test;
     env.setup_rings(9, 9);
     env.sw.enable();
     for (int unsigned k = 0; k < 3; k++) begin
-      ppl_tb_job job = (k == 1) ? env.gen.legal_size(
-          ppl_tb_sizes::make(2, 1), 0
-      ) : rejected_copy(
-          k
-      );
+      ppl_tb_job job = (k == 1) ? env.gen.legal_size(ppl_tb_sizes::make(2, 1), 0) : rejected_copy();
       env.sw.post(job);
       jobs.push_back(job);
     end
@@ -98,7 +83,7 @@ class ppl_test_reg_lanes extends ppl_tb_test;
     legal.push_back(jobs[1]);
     expect_success(legal);
 
-    for (int unsigned k = 3; k < 259; k++) env.sw.post(rejected_copy(k));
+    for (int unsigned k = 3; k < 259; k++) env.sw.post(rejected_copy());
     env.sb.posted_limit = env.sw.prod;
     write_strb(RegDringProd, 32'h0000_01FF, 4'b0010);
     env.sw.kicked = env.sw.prod;
@@ -114,7 +99,7 @@ class ppl_test_reg_lanes extends ppl_tb_test;
     env.setup_rings(5, 2);
     env.sw.enable();
     env.sw.cons_batch = 1000;
-    for (int unsigned k = 0; k < 10; k++) env.sw.post(rejected_copy(k));
+    for (int unsigned k = 0; k < 10; k++) env.sw.post(rejected_copy());
     env.sw.kick();
     for (int unsigned polls = 0; polls < 2000 && env.sw.consumed < 4; polls++) begin
       if (env.sw.new_record()) env.sw.consume(0);
@@ -154,7 +139,7 @@ class ppl_test_reg_lanes extends ppl_tb_test;
         })
       ppl_tb_log::error("randomize() found no record fault");
     env.mem.add_fault(fault);
-    for (int unsigned k = 0; k < 3; k++) jobs.push_back(rejected_copy(k));
+    for (int unsigned k = 0; k < 3; k++) jobs.push_back(rejected_copy());
     env.sw.run_jobs(jobs);
     env.sw.wait_idle();
     expect_after(RegIrqStatus, 3, "a failed record write");
@@ -183,7 +168,6 @@ class ppl_test_reg_lanes extends ppl_tb_test;
   endtask
 
   task body();
-    template = env.gen.legal_size(ppl_tb_sizes::make(2, 1), 0);
     size_lanes();
     index_lanes();
     doorbell_lanes();

@@ -8,6 +8,8 @@ typedef enum int {
 class ppl_test_reset_cut extends ppl_tb_test;
   localparam int unsigned RecordDelay = 16;
   localparam int unsigned Stages = 4;
+  localparam int MaxOffset = 3;
+  localparam int unsigned MeetRepeats = 4;
 
   logic [LiteAddrWidth-1:0] targets[$] = '{
       RegCtrl,
@@ -28,6 +30,9 @@ class ppl_test_reset_cut extends ppl_tb_test;
   int unsigned error_responses_cut;
   int unsigned records_taken;
   int unsigned records_pending;
+  // runs by offset, and those whose record response was taken before reset
+  int unsigned offset_runs[int];
+  int unsigned offset_taken[int];
 
   bit b_seen;
   logic [1:0] b_resp;
@@ -181,6 +186,8 @@ class ppl_test_reset_cut extends ppl_tb_test;
     acked = job.record_acked;
     if (acked) records_taken++;
     else records_pending++;
+    offset_runs[offset] = offset_runs.exists(offset) ? offset_runs[offset] + 1 : 1;
+    if (acked) offset_taken[offset] = offset_taken.exists(offset) ? offset_taken[offset] + 1 : 1;
     env.cycles(3);
     env.release_reset();
     env.mem.b_delay_min = 0;
@@ -241,7 +248,7 @@ class ppl_test_reset_cut extends ppl_tb_test;
     $display("%s and an SLVERR response cut %0d times", line, error_responses_cut);
     fail_if(error_responses_cut == 0, "no SLVERR write response cut by reset");
 
-    for (int offset = -3; offset <= 3; offset++) cut_record_error(offset);
+    record_error_meets();
     fresh_failure();
     $display("reset_cut: record error responses met by reset, %0d taken before it and %0d pending",
              records_taken, records_pending);
@@ -249,6 +256,54 @@ class ppl_test_reset_cut extends ppl_tb_test;
             "record error responses: %0d taken before reset, %0d pending at reset",
             records_taken,
             records_pending
+            ));
+  endtask
+
+  function int unsigned taken_at(int offset);
+    return offset_taken.exists(offset) ? offset_taken[offset] : 0;
+  endfunction
+
+  // The meet cycles are the last offset at which reset still finds the failed record's
+  // response pending and the first at which it was taken. The window is swept once, and
+  // then both meet cycles again until each has MeetRepeats runs with the same outcome.
+  task record_error_meets();
+    int meet = MaxOffset + 1;
+    int unsigned pending;
+    int unsigned taken;
+    for (int offset = -MaxOffset; offset <= MaxOffset; offset++) cut_record_error(offset);
+    for (int offset = MaxOffset; offset >= -MaxOffset; offset--)
+      if (taken_at(offset) != 0) meet = offset;
+    if (meet <= -MaxOffset || meet > MaxOffset) begin
+      ppl_tb_log::error($sformatf(
+                        "reset never fell between a pending and a taken record response from %0d to %0d cycles after it was due",
+                        -MaxOffset,
+                        MaxOffset
+                        ));
+      return;
+    end
+    for (int unsigned round = 1; round < MeetRepeats; round++) begin
+      cut_record_error(meet - 1);
+      cut_record_error(meet);
+    end
+
+    pending = offset_runs[meet-1] - taken_at(meet - 1);
+    taken   = taken_at(meet);
+    $display(
+        "reset_cut: record response pending at reset %0d times at offset %0d and taken %0d times at offset %0d",
+        pending, meet - 1, taken, meet);
+    fail_if(pending < MeetRepeats, $sformatf(
+            "record response pending at a reset %0d cycles after it was due in %0d of %0d runs, planned %0d",
+            meet - 1,
+            pending,
+            offset_runs[meet-1],
+            MeetRepeats
+            ));
+    fail_if(taken < MeetRepeats, $sformatf(
+            "record response taken before a reset %0d cycles after it was due in %0d of %0d runs, planned %0d",
+            meet,
+            taken,
+            offset_runs[meet],
+            MeetRepeats
             ));
   endtask
 endclass

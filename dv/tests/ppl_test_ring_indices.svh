@@ -18,14 +18,6 @@ class ppl_test_ring_indices extends ppl_tb_test;
     super.new("ring_indices", env);
   endfunction
 
-  function bit in_dring(longint unsigned addr);
-    return addr >= env.sw.dring_base && addr < env.sw.dring_base + (longint'(32) << env.sw.dring_log2);
-  endfunction
-
-  function bit in_cring(longint unsigned addr);
-    return addr >= env.sw.cring_base && addr < env.sw.cring_base + (longint'(16) << env.sw.cring_log2);
-  endfunction
-
   task watch_bus();
     bit ar_held = 0;
     bit aw_held = 0;
@@ -38,12 +30,12 @@ class ppl_test_ring_indices extends ppl_tb_test;
         b_held  = 0;
         continue;
       end
-      if (env.vif.axi_req.ar_valid && !ar_held && in_dring(env.vif.axi_req.ar.addr)) begin
+      if (env.vif.axi_req.ar_valid && !ar_held && env.sw.in_dring(env.vif.axi_req.ar.addr)) begin
         fetch_cycles.push_back(env.vif.cycle);
         fetch_addrs.push_back(env.vif.axi_req.ar.addr);
         fetch_lens.push_back(env.vif.axi_req.ar.len);
       end
-      if (env.vif.axi_req.aw_valid && !aw_held && in_cring(env.vif.axi_req.aw.addr))
+      if (env.vif.axi_req.aw_valid && !aw_held && env.sw.in_cring(env.vif.axi_req.aw.addr))
         record_cycles.push_back(env.vif.cycle);
       if (env.vif.lite_rsp.b_valid && !b_held) lite_b_cycles.push_back(env.vif.cycle);
       ar_held = env.vif.axi_req.ar_valid && !env.vif.axi_rsp.ar_ready;
@@ -133,8 +125,9 @@ class ppl_test_ring_indices extends ppl_tb_test;
   // A doorbell followed at once by a write that clears ENABLE. The doorbell reaches the
   // fetch decisions two cycles after its B and ENABLE stops them from the cycle of the
   // second B, so with the two B's three cycles apart exactly one cycle may decide a fetch,
-  // and an idle engine must take it.
-  task stop_after_doorbell(bit tight);
+  // and an idle engine must take it. A close stop presents its AW and W while the doorbell
+  // waits for its B, and the doorbell's BREADY delay then sets the gap.
+  task stop_after_doorbell(bit close, int unsigned ready_delay);
     ppl_tb_job none[$];
     ppl_tb_lite_txn kick = new();
     ppl_tb_lite_txn stop = new();
@@ -158,11 +151,13 @@ class ppl_test_ring_indices extends ppl_tb_test;
     kick.write = 1;
     kick.addr = RegDringProd;
     kick.data = 32'(env.sw.prod);
-    kick.eager = 1;
+    kick.preset = 1;
+    kick.ready_delay = close ? ready_delay : 0;
     stop.write = 1;
     stop.addr = RegCtrl;
     stop.data = 0;
-    stop.eager = tight;
+    stop.eager = close;
+    stop.early = close;
     env.lite.post(kick);
     env.lite.post(stop);
     while (!kick.done || !stop.done) env.cycles(1);
@@ -226,12 +221,16 @@ class ppl_test_ring_indices extends ppl_tb_test;
     env.sw.wait_idle();
   endtask
 
+  // Two B's never share a cycle, and the slave takes the next AW and W only after the B
+  // handshake of the write before, so the closest stop comes two cycles after the doorbell.
   task stops_after_doorbells();
     string line = "ring_indices: ENABLE cleared this many cycles after the doorbell's B:";
+    int unsigned planned[2] = '{2, 3};
     env.setup_rings(4, 3);
     env.sw.enable();
     env.lite.max_delay = 2;
-    for (int unsigned round = 0; round < 16; round++) stop_after_doorbell(round % 4 != 3);
+    for (int unsigned round = 0; round < 25; round++)
+      stop_after_doorbell(round % 5 != 4, round % 5);
     env.lite.max_delay = 3;
     foreach (stops[gap])
       line = {
@@ -246,7 +245,9 @@ class ppl_test_ring_indices extends ppl_tb_test;
         )
       };
     $display("%s", line);
-    fail_if(!stops.exists(3), "ENABLE never cleared three cycles after a doorbell");
+    foreach (planned[k])
+      fail_if(!stops.exists(planned[k]), $sformatf(
+              "ENABLE never cleared %0d cycles after a doorbell's B", planned[k]));
   endtask
 
   // CRING_CONS on a full ring

@@ -6,30 +6,20 @@ class ppl_test_ring_wrap extends ppl_tb_test;
   localparam int unsigned Batch = 128;
   localparam int unsigned SettleCycles = 3000;
 
-  ppl_tb_job   template;
-  int unsigned posted;
-  int unsigned found;
   int unsigned legal_jobs;
-  int unsigned failed_records;
+  int unsigned failures_before;
 
   function new(ppl_tb_env env);
     super.new("ring_wrap", env);
     cycle_limit = 4_000_000;
   endfunction
 
-  // Most jobs are copies of one 12-point descriptor broken in one of three ways, because
-  // a randomize() call per descriptor would cost more than the simulation.
-  function ppl_tb_job rejected_copy();
-    ppl_tb_job job = new();
-    job.desc = template.desc;
-    job.stimulus = template.stimulus;
-    job.desc.tag = 16'(posted * 40503 + 1);
-    case (posted % 3)
-      0: job.desc.mode = ModeReserved;
-      1: job.desc.src_stride = 0;
-      default: job.desc.p2 = 1;
-    endcase
-    return job;
+  function int unsigned posted();
+    return env.sw.descriptors_posted;
+  endfunction
+
+  function int unsigned found();
+    return env.sw.records_consumed;
   endfunction
 
   // a few real jobs at the start and on both sides of the wrap
@@ -40,7 +30,7 @@ class ppl_test_ring_wrap extends ppl_tb_test;
 
   task post_next();
     ppl_tb_job job;
-    if (legal_turn(posted)) begin
+    if (legal_turn(posted())) begin
       if (legal_jobs % 3 == 2) job = env.gen.small_legal();
       else job = env.gen.legal_size(ppl_tb_sizes::make(2, 1), env.rng.chance(50));
       legal_jobs++;
@@ -48,66 +38,19 @@ class ppl_test_ring_wrap extends ppl_tb_test;
       job = rejected_copy();
     end
     env.sw.post(job);
-    posted++;
   endtask
 
-  task free_records();
-    env.sb.cring_cons = 16'(found);
-    env.sw.consumed = 16'(found);
-    env.sw.cons_written = 16'(found);
-    env.lite.write_ok(RegCringCons, 32'(16'(found)));
-  endtask
-
-  // records behind CRING_PROD, numbered without the wrap
-  task collect(output int unsigned handled);
-    logic [31:0] value;
-    bit   [15:0] producer;
-    handled = 0;
-    env.sw.read_reg(RegCringProd, value);
-    producer = value[15:0];
-    fail_if(value[31:16] != 0, $sformatf("CRING_PROD reads 0x%08h", value));
-    if (16'(producer - 16'(found)) > 16'(posted - found)) begin
-      ppl_tb_log::error($sformatf(
-                        "CRING_PROD %0d with %0d records found and %0d descriptors posted",
-                        producer,
-                        found,
-                        posted
-                        ));
-      return;
-    end
-    fail_if(16'(producer - 16'(found)) > 16'(env.sb.records_acked - found), $sformatf(
-            "CRING_PROD %0d counts a record before its response, %0d responses returned",
-            producer,
-            env.sb.records_acked
-            ));
-
-    while (16'(producer - 16'(found)) != 0) begin
-      bit [127:0] bits = env.sw.slot_bits(16'(found));
-      bit failed = bits[0] != env.sw.expected_phase(16'(found));
-      env.sb.check_record(found, failed, bits);
-      if (failed) begin
-        bits[0] = env.sw.expected_phase(16'(found));
-        env.mem.write_word(env.sw.slot_addr(16'(found)), bits[31:0]);
-        failed_records++;
-        env.sw.records_failed++;
-      end else begin
-        env.sw.records_good++;
-      end
-      found++;
-      handled++;
-    end
-    if (handled != 0) free_records();
-  endtask
-
+  // records behind CRING_PROD through the software model, which numbers them past 65,535
   task advance(int unsigned target, int unsigned batch);
     int unsigned quiet = 0;
-    while (found < target) begin
+    while (found() < target) begin
       int unsigned handled;
-      if (posted < target && posted - found + batch <= CringSlots) begin
-        for (int unsigned k = 0; k < batch && posted < target; k++) post_next();
+      if (posted() < target && posted() - found() + batch <= CringSlots) begin
+        for (int unsigned k = 0; k < batch && posted() < target; k++) post_next();
         env.sw.kick();
       end
-      collect(handled);
+      env.sw.producer_pass(handled);
+      if (env.sw.consumed != env.sw.cons_written) env.sw.free_records();
       if (handled != 0) begin
         quiet = 0;
         continue;
@@ -117,7 +60,8 @@ class ppl_test_ring_wrap extends ppl_tb_test;
       if (quiet > 100000) begin
         ppl_tb_log::error(
             $sformatf(
-            "no record for %0d cycles, %0d of %0d descriptors completed", quiet, found, posted));
+            "no record for %0d cycles, %0d of %0d descriptors completed", quiet, found(), posted()
+            ));
         return;
       end
     end
@@ -128,13 +72,13 @@ class ppl_test_ring_wrap extends ppl_tb_test;
     logic [LiteAddrWidth-1:0] regs[4] = '{RegDringProd, RegDringCons, RegCringProd, RegCringCons};
     foreach (regs[k]) begin
       env.sw.read_reg(regs[k], value);
-      fail_if(value != 32'(16'(posted)), $sformatf(
+      fail_if(value != 32'(16'(posted())), $sformatf(
               "register 0x%03h reads 0x%08h %s, expected 0x%08h after %0d descriptors",
               regs[k],
               value,
               when,
-              32'(16'(posted)),
-              posted
+              32'(16'(posted())),
+              posted()
               ));
     end
   endtask
@@ -172,8 +116,9 @@ class ppl_test_ring_wrap extends ppl_tb_test;
   // a failed record after the wrap latches its 16-bit index
   task failure_after_wrap();
     ppl_tb_fault fault = env.fault_on(null);
-    int unsigned slot = posted % CringSlots;
-    int unsigned index = posted;
+    int unsigned slot = posted() % CringSlots;
+    int unsigned index = posted();
+    failures_before = env.sw.records_failed;
     env.lite.write_ok(RegIrqStatus, 3);
     if (!fault.randomize() with {
           target == FaultRecord;
@@ -181,9 +126,10 @@ class ppl_test_ring_wrap extends ppl_tb_test;
         })
       ppl_tb_log::error("randomize() found no record fault");
     env.mem.add_fault(fault);
-    advance(posted + 3, 3);
+    advance(posted() + 3, 3);
     env.sw.wait_idle();
-    fail_if(failed_records != 1, $sformatf("%0d failed records, expected 1", failed_records));
+    fail_if(env.sw.records_failed != failures_before + 1, $sformatf(
+            "%0d failed records, expected 1", env.sw.records_failed - failures_before));
     env.sw.expect_reg(RegErrStatus, {16'(index), 16'h1});
     env.sw.expect_reg(RegErrCount, 1);
     env.sw.expect_reg(RegIrqStatus, 3);
@@ -191,8 +137,8 @@ class ppl_test_ring_wrap extends ppl_tb_test;
 
   task body();
     longint unsigned started = env.vif.cycle;
-    template = env.gen.legal_size(ppl_tb_sizes::make(2, 1), 0);
     env.setup_rings(DringLog2, CringLog2);
+    env.sw.cons_batch = CringSlots;
     env.sw.enable();
 
     full_across_wrap();
@@ -204,6 +150,7 @@ class ppl_test_ring_wrap extends ppl_tb_test;
     env.sw.disable_engine();
     $display(
         "ring_wrap: %0d descriptors with %0d legal jobs in %0d cycles, indices end at %0d, %0d failed record",
-        posted, legal_jobs, env.vif.cycle - started, 16'(posted), failed_records);
+        posted(), legal_jobs, env.vif.cycle - started, 16'(posted()),
+        env.sw.records_failed - failures_before);
   endtask
 endclass

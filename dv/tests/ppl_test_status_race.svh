@@ -2,10 +2,10 @@ class ppl_test_status_race extends ppl_tb_test;
   // record responses come late enough to aim a register write at them
   localparam int unsigned ResponseDelay = 24;
   localparam int MaxOffset = 3;
+  localparam int unsigned MeetRepeats = 4;
 
-  // irq_o edges by falling-edge cycle
-  longint unsigned rises[$];
-  longint unsigned falls[$];
+  // the window once, then the meet and its neighbours until the meet has MeetRepeats runs
+  int offsets[$];
 
   // irq_o latencies
   longint unsigned set_latency;
@@ -26,21 +26,10 @@ class ppl_test_status_race extends ppl_tb_test;
     super.new("status_race", env);
   endfunction
 
-  task watch_irq();
-    bit level = 0;
-    forever begin
-      @(negedge env.vif.clk);
-      if ((env.vif.irq === 1'b1) != level) begin
-        level = !level;
-        if (level) rises.push_back(env.vif.cycle);
-        else falls.push_back(env.vif.cycle);
-      end
-    end
-  endtask
-
-  function longint unsigned edge_after(longint unsigned edges[$], longint unsigned from);
-    foreach (edges[k]) if (edges[k] >= from) return edges[k];
-    return 0;
+  function void plan_offsets();
+    for (int offset = -MaxOffset; offset <= MaxOffset; offset++) offsets.push_back(offset);
+    for (int unsigned round = 1; round < MeetRepeats; round++)
+    for (int offset = -1; offset <= 1; offset++) offsets.push_back(offset);
   endfunction
 
   function ppl_tb_job next_job();
@@ -123,7 +112,7 @@ class ppl_test_status_race extends ppl_tb_test;
       env.sw.run_jobs(jobs);
       for (int unsigned polls = 0; polls < 10000 && !jobs[0].record_acked; polls++) env.cycles(1);
       env.cycles(8);
-      rise = edge_after(rises, start);
+      rise = edge_after(irq_rises, start);
       fail_if(rise == 0 || rise < jobs[0].record_b_cycle, $sformatf(
               "irq_o rose in cycle %0d, record response in cycle %0d", rise, jobs[0].record_b_cycle
               ));
@@ -132,7 +121,7 @@ class ppl_test_status_race extends ppl_tb_test;
       start = env.vif.cycle;
       while (!txn.done) env.cycles(1);
       env.cycles(8);
-      fall = edge_after(falls, start);
+      fall = edge_after(irq_falls, start);
       fail_if(fall == 0, "irq_o stayed high after CPL was cleared");
       clears.push_back(fall - start);
     end
@@ -176,7 +165,7 @@ class ppl_test_status_race extends ppl_tb_test;
     post_at(clear_cycle - clear_latency, RegIrqStatus, error ? 2 : 1, txn);
     finish_write(txn, job);
 
-    set_cycle = edge_after(rises, start);
+    set_cycle = edge_after(irq_rises, start);
     if (set_cycle == 0) begin
       ppl_tb_log::error($sformatf(
                         "%s: IRQ_STATUS.%s lost, record response in cycle %0d, clear in cycle %0d",
@@ -189,7 +178,7 @@ class ppl_test_status_race extends ppl_tb_test;
       expected = clear_cycle <= set_cycle;
       if (clear_cycle == set_cycle) met[error]++;
       if (!expected) begin
-        fall = edge_after(falls, set_cycle);
+        fall = edge_after(irq_falls, set_cycle);
         fail_if(fall == 0, $sformatf(
                 "IRQ_STATUS.%s never cleared, the clear was due in cycle %0d", field, clear_cycle));
         fail_if(
@@ -388,32 +377,40 @@ class ppl_test_status_race extends ppl_tb_test;
     env.setup_rings(3, 3);
     env.mem.b_delay_min = ResponseDelay;
     env.mem.b_delay_max = ResponseDelay;
+    plan_offsets();
     fork
       watch_irq();
     join_none
     calibrate();
 
     env.sw.enable(1, 0);
-    for (int round = 0; round < 2; round++)
-      for (int offset = -MaxOffset; offset <= MaxOffset; offset++) irq_trial(0, offset);
+    foreach (offsets[k]) irq_trial(0, offsets[k]);
     env.sw.enable(0, 1);
-    for (int round = 0; round < 2; round++)
-      for (int offset = -MaxOffset; offset <= MaxOffset; offset++) irq_trial(1, offset);
+    foreach (offsets[k]) irq_trial(1, offsets[k]);
 
     env.lite.write_ok(RegErrStatus, 1);
     arm(first_index);
     calibrate_err(first_index);
     env.lite.write_ok(RegErrStatus, 1);
     arm(first_index);
-    for (int round = 0; round < 2; round++)
-      for (int offset = -MaxOffset; offset <= MaxOffset; offset++)
-        err_status_trial(offset, first_index);
+    foreach (offsets[k]) err_status_trial(offsets[k], first_index);
 
     $display(
         "status_race: clears met the set in the same cycle %0d times for CPL and %0d for ERR, CPL_WRITE_ERR kept %0d times, cleared %0d, met %0d",
         met[0], met[1], kept, cleared, err_met);
-    fail_if(met[0] == 0 || met[1] == 0, "no clear of IRQ_STATUS met its set in the same cycle");
-    fail_if(kept == 0 || cleared == 0 || err_met == 0,
-            "clears of CPL_WRITE_ERR never fell before, at and after a failure");
+    foreach (met[e])
+      fail_if(met[e] < MeetRepeats, $sformatf(
+              "clears of IRQ_STATUS.%s met its set in the same cycle %0d times, planned %0d",
+              e ? "ERR" : "CPL",
+              met[e],
+              MeetRepeats
+              ));
+    fail_if(err_met < MeetRepeats, $sformatf(
+            "clears of CPL_WRITE_ERR met a failure in the same cycle %0d times, planned %0d",
+            err_met,
+            MeetRepeats
+            ));
+    fail_if(kept == 0 || cleared == 0,
+            "clears of CPL_WRITE_ERR never fell both before and after a failure");
   endtask
 endclass
