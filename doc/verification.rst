@@ -133,10 +133,10 @@ Tests
      - fenced jobs across resizes of one or both rings, the indices each resize clears, ring writes ignored while enabled or busy, and no fence delay after a resize
    * - ``status_race``
      - top
-     - W1C clears of ``IRQ_STATUS`` and ``ERR_STATUS`` from three cycles before to three cycles after a completion sets them, with the set never lost, the same-cycle outcome of the register meet table, and every failure counted in ``ERR_COUNT``
+     - W1C clears of ``IRQ_STATUS`` and ``ERR_STATUS`` from three cycles before to three cycles after a completion sets them, repeated until each same-cycle meet has been hit four times, with the set never lost, the same-cycle outcome of the register meet table, and every failure counted in ``ERR_COUNT``
    * - ``ring_indices``
      - top
-     - no fetch before the ``DRING_PROD`` write's B plus two cycles, a doorbell followed by ``ENABLE`` cleared three cycles later, and ``CRING_CONS`` values ahead, behind and a ring size behind on a full four-slot ring, each letting through the records the specification allows
+     - no fetch before the ``DRING_PROD`` write's B plus two cycles, a doorbell followed by ``ENABLE`` cleared two to four cycles after its B (each of two and three cycles seen, the closest the one-write-at-a-time slave allows), and ``CRING_CONS`` values ahead, behind and a ring size behind on a full four-slot ring, each letting through the records the specification allows
    * - ``ring_wrap``
      - top
      - 65,579 descriptors, mostly rejected, with legal jobs on both sides of index 65,536, the index registers read as wrapped 16-bit counts, ``DESC_INDEX`` and ``PHASE`` across the wrap, a completion ring held full across it, and ``FIRST_INDEX`` of a record error after it
@@ -145,19 +145,19 @@ Tests
      - a full completion ring holding a fenced job, with ``DRING_CONS`` eight descriptors past the last job whose load has started, or nine when the fenced job has entered the load stage with its AR held, the queue of eight seen full, and ``DRING_CONS`` equal to the descriptors returned on the bus
    * - ``reset_cut``
      - top
-     - reset cutting a register write with AW, W or both taken or its B presented (one ``SLVERR``), every register back at its reset value and the next write stored, and reset from three cycles before to three after a failed record write, with ``ERR_STATUS``, ``ERR_COUNT`` and ``IRQ_STATUS`` at zero after it
+     - reset cutting a register write with AW, W or both taken or its B presented (one ``SLVERR``), every register back at its reset value and the next write stored, and reset from three cycles before to three after a failed record write, repeated until the last offset with the response pending and the first with it taken have each been hit four times, with ``ERR_STATUS``, ``ERR_COUNT`` and ``IRQ_STATUS`` at zero after it
    * - ``cring_ahead``
      - top
      - ``CRING_CONS`` written ahead of ``CRING_PROD`` while record responses are held back, with a ring's worth of records written at once and the next one held
    * - ``read_update``
      - top
-     - reads of ``IRQ_STATUS`` accepted at the edge that sets it (old value, then the new one on the next read), and of ``CRING_PROD`` and ``ERR_COUNT`` around a record
+     - reads of ``IRQ_STATUS`` accepted at the edge that sets it (old value, then the new one on the next read), and of ``CRING_PROD`` and ``ERR_COUNT`` around a record, each register read four times in its update cycle and four times one cycle later
    * - ``reg_lanes``
      - top
      - ``DRING_SIZE`` and ``CRING_SIZE`` writes without byte 0, W1C writes without byte 0, and one-byte writes of ``DRING_PROD`` and ``CRING_CONS`` that leave the other bytes and act on the doorbell and the ring
    * - ``driver_indices``
      - top
-     - descriptors posted after a collection with no jobs, which must leave ``DRING_PROD`` alone until the test's doorbell, and 65,600 descriptors through the software model with every record checked under its own number past 65,535
+     - descriptors posted after a collection with no jobs, which must leave ``DRING_PROD`` alone until the test's doorbell, and 65,600 descriptors through the software model with every record checked under its own number past 65,535, and a post into a ring full of unannounced descriptors that rings the doorbell exactly once
    * - ``sat_count``
      - top
      - ``SAT_COUNT`` of unscaled jobs of 3,000 to 4,096 points against the model, back to back and with an output B error

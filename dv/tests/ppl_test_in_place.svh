@@ -117,14 +117,6 @@ class ppl_overlay_monitor;
     entries.delete();
   endfunction
 
-  function bit in_dring(longint unsigned addr);
-    return addr >= sw.dring_base && addr < sw.dring_base + (longint'(32) << sw.dring_log2);
-  endfunction
-
-  function bit in_cring(longint unsigned addr);
-    return addr >= sw.cring_base && addr < sw.cring_base + (longint'(16) << sw.cring_log2);
-  endfunction
-
   // expected output bursts, and earlier jobs that share an output word
   function void track(ppl_tb_job job);
     ppl_overlay_entry entry = new();
@@ -172,7 +164,7 @@ class ppl_overlay_monitor;
 
   function void take_ar(longint unsigned addr, int unsigned len);
     int owner = -1;
-    if (!in_dring(addr)) begin
+    if (!sw.in_dring(addr)) begin
       foreach (entries[e]) begin
         ppl_tb_job job = entries[e].job;
         if (entries[e].read_issued < job.in_beats() && addr >= job.src_low() &&
@@ -208,7 +200,7 @@ class ppl_overlay_monitor;
 
   function void take_aw(longint unsigned addr, int unsigned len, longint unsigned cycle);
     int owner = -1;
-    if (!in_cring(addr)) begin
+    if (!sw.in_cring(addr)) begin
       foreach (entries[e]) begin
         ppl_overlay_entry entry = entries[e];
         if (!entry.done_writing() && entry.burst_addr[entry.next_burst] == addr &&
