@@ -49,22 +49,24 @@ module ppl_buffer_pool
   localparam logic [NumPorts-1:0] WritePorts = NumPorts'((1 << PortLoadWrite) |
                                                          (1 << PortComputeWrite));
 
-  ppl_port_t [  NumPorts-1:0]                  ports;
-  ppl_port_t [  NumPorts-1:0]                  ports_q;
-  logic      [  NumPorts-1:0][   NumLanes-1:0] lane_valid_q;
-  ppl_lane_t [  NumPorts-1:0][   NumLanes-1:0] lane_q;
-  logic      [  NumPorts-1:0][BufferWidth-1:0] buffer_q;
-  logic      [  NumPorts-1:0]                  port_active;
+  ppl_port_t [  NumPorts-1:0]                                   ports;
+  ppl_port_t [  NumPorts-1:0]                                   ports_q;
+  logic      [  NumPorts-1:0][   NumLanes-1:0]                  lane_valid_q;
+  logic      [  NumPorts-1:0][   NumLanes-1:0][  BankWidth-1:0] lane_bank_q;
+  logic      [  NumPorts-1:0][   NumLanes-1:0][OffsetWidth-1:0] lane_offset_q;
+  ppl_word_t [  NumPorts-1:0][   NumLanes-1:0]                  lane_data_q;
+  logic      [  NumPorts-1:0][BufferWidth-1:0]                  buffer_q;
+  logic      [  NumPorts-1:0]                                   port_active;
 
   // free list
-  logic      [NumBuffers-1:0]                  free_q;
-  logic      [NumBuffers-1:0]                  free_after_dst;
-  logic      [NumBuffers-1:0]                  claimed;
-  logic      [NumBuffers-1:0]                  released;
-  logic      [CountWidth-1:0]                  free_count;
-  logic      [CountWidth-1:0]                  free_after_dst_count;
-  logic                                        dst_grant;
-  logic                                        load_grant;
+  logic      [NumBuffers-1:0]                                   free_q;
+  logic      [NumBuffers-1:0]                                   free_after_dst;
+  logic      [NumBuffers-1:0]                                   claimed;
+  logic      [NumBuffers-1:0]                                   released;
+  logic      [CountWidth-1:0]                                   free_count;
+  logic      [CountWidth-1:0]                                   free_after_dst_count;
+  logic                                                         dst_grant;
+  logic                                                         load_grant;
 
   always_comb begin
     free_count = '0;
@@ -142,28 +144,38 @@ module ppl_buffer_pool
     for (genvar l = 0; l < NumLanes; l++) begin : g_lane
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          lane_valid_q[p][l] <= 1'b0;
+          lane_valid_q[p][l]  <= 1'b0;
+          lane_bank_q[p][l]   <= '0;
+          lane_offset_q[p][l] <= '0;
         end else begin
           lane_valid_q[p][l] <= ports[p].lanes[l].valid;
+          if (ports[p].lanes[l].valid) begin
+            lane_bank_q[p][l]   <= ports[p].lanes[l].bank;
+            lane_offset_q[p][l] <= ports[p].lanes[l].offset;
+          end
         end
       end
 
       always_ff @(posedge clk_i) begin
         if (ports[p].lanes[l].valid) begin
-          lane_q[p][l].bank   <= ports[p].lanes[l].bank;
-          lane_q[p][l].offset <= ports[p].lanes[l].offset;
-          lane_q[p][l].data   <= WritePorts[p] ? ports[p].lanes[l].data : '0;
+          lane_data_q[p][l] <= WritePorts[p] ? ports[p].lanes[l].data : '0;
         end
       end
 
-      always_comb begin
-        ports_q[p].lanes[l]       = lane_q[p][l];
-        ports_q[p].lanes[l].valid = lane_valid_q[p][l];
-      end
+      assign ports_q[p].lanes[l] = '{
+              valid: lane_valid_q[p][l],
+              bank: lane_bank_q[p][l],
+              offset: lane_offset_q[p][l],
+              data: lane_data_q[p][l]
+          };
     end
 
-    always_ff @(posedge clk_i) begin
-      buffer_q[p] <= ports[p].buffer;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        buffer_q[p] <= '0;
+      end else begin
+        buffer_q[p] <= ports[p].buffer;
+      end
     end
 
     assign ports_q[p].buffer = buffer_q[p];
@@ -187,6 +199,7 @@ module ppl_buffer_pool
           .Depth     (Depth)
       ) u_bank (
           .clk_i   (clk_i),
+          .rst_ni  (rst_ni),
           .buffer_i(BufferWidth'(b)),
           .bank_i  (BankWidth'(k)),
           .ports_i(ports_q),
@@ -211,22 +224,27 @@ module ppl_buffer_pool
         if (!rst_ni) begin
           read_valid_q[r][l]  <= 1'b0;
           rdata_valid_q[r][l] <= 1'b0;
+          read_bank_q[r][l]   <= '0;
         end else begin
           read_valid_q[r][l]  <= lane_valid_q[ReadPortIndex[r]][l];
           rdata_valid_q[r][l] <= read_valid_q[r][l];
+          read_bank_q[r][l]   <= lane_bank_q[ReadPortIndex[r]][l];
         end
       end
 
       always_ff @(posedge clk_i) begin
-        read_bank_q[r][l] <= lane_q[ReadPortIndex[r]][l].bank;
         if (read_valid_q[r][l]) begin
           rdata_word_q[r][l] <= read_bank_word[r][read_bank_q[r][l]];
         end
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      read_buffer_q[r] <= buffer_q[ReadPortIndex[r]];
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_buffer_q[r] <= '0;
+      end else begin
+        read_buffer_q[r] <= buffer_q[ReadPortIndex[r]];
+      end
     end
 
     for (genvar k = 0; k < NumBanks; k++) begin : g_bank

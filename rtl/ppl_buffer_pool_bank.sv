@@ -7,6 +7,7 @@ module ppl_buffer_pool_bank
     localparam int unsigned BankAddrWidth = $clog2(Depth)
 ) (
     input  logic                        clk_i,
+    input  logic                        rst_ni,
     // position of this bank in the pool, tied off by the parent
     input  logic      [BufferWidth-1:0] buffer_i,
     input  logic      [  BankWidth-1:0] bank_i,
@@ -53,6 +54,7 @@ module ppl_buffer_pool_bank
       .Width($bits(ppl_word_t))
   ) u_sram (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (req),
       .we_i   (we),
       .addr_i (addr),

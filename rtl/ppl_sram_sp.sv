@@ -4,6 +4,10 @@ module ppl_sram_sp #(
     localparam int unsigned AddrWidth = $clog2(Depth)
 ) (
     input  logic                 clk_i,
+    // only the macro mapping has a register to reset
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                 rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                 req_i,
     input  logic                 we_i,
     input  logic [AddrWidth-1:0] addr_i,
@@ -47,8 +51,10 @@ module ppl_sram_sp #(
     );
 
     // read half select
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        half_q <= 1'b0;
+      end else if (req_i && !we_i) begin
         half_q <= addr_i[AddrWidth-1];
       end
     end

@@ -38,6 +38,7 @@ module ppl_formal_pool_bank
       .WritePorts(WritePorts)
   ) u_bank (
       .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
       .buffer_i(buffer_q),
       .bank_i  (bank_q),
       .ports_i (ports_i),

@@ -10,6 +10,7 @@ module tb_sram #(
   localparam int ReadsPlanned = Cycles / 2;
 
   logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
   logic req;
   logic we;
   logic [AddrWidth-1:0] addr;
@@ -23,6 +24,7 @@ module tb_sram #(
       .Width(Width)
   ) dut (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .req_i  (req),
       .we_i   (we),
       .addr_i (addr),
@@ -71,9 +73,11 @@ module tb_sram #(
     we = 1'b0;
     addr = '0;
     wdata = '0;
+    repeat (2) @(negedge clk_i);
+    rst_ni = 1'b1;
 
     // fill every word, then mixed traffic
-    start = errors;
+    start  = errors;
     for (int a = 0; a < Depth; a++) begin
       @(negedge clk_i);
       req = 1'b1;
