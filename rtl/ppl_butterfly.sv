@@ -125,6 +125,7 @@ module ppl_butterfly
   for (genvar lane = 0; lane < NumLanes; lane++) begin : gen_operand
     ppl_butterfly_operand u_operand_re (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .value_i(data_i[lane].i),
         .shift_i(shift_i),
         .floor_o(floor_re[lane]),
@@ -134,6 +135,7 @@ module ppl_butterfly
 
     ppl_butterfly_operand u_operand_im (
         .clk_i  (clk_i),
+        .rst_ni (rst_ni),
         .value_i(data_i[lane].q),
         .shift_i(shift_i),
         .floor_o(floor_im[lane]),
@@ -216,6 +218,7 @@ module ppl_butterfly
         .AddendWidth(AddendWidth)
     ) u_cmul (
         .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
         .floor_re_i   (floor_re[lane]),
         .floor_im_i   (floor_im[lane]),
         .round_re_i   (round_re[lane]),

@@ -5,6 +5,7 @@ module ppl_butterfly_cmul
     parameter int unsigned AddendWidth = 3
 ) (
     input logic clk_i,
+    input logic rst_ni,
 
     input logic signed  [OperandWidth-1:0] floor_re_i,
     input logic signed  [OperandWidth-1:0] floor_im_i,
@@ -56,17 +57,24 @@ module ppl_butterfly_cmul
   logic bypass_q;
 
   always_ff @(posedge clk_i) begin
-    x_c_high_q <= HighProductWidth'(floor_re_i * c_high);
-    y_d_high_q <= HighProductWidth'(floor_im_i * d_high);
-    x_d_high_q <= HighProductWidth'(floor_re_i * d_high);
-    y_c_high_q <= HighProductWidth'(floor_im_i * c_high);
-    x_c_low_q <= LowProductWidth'(floor_re_i * c_low);
-    y_d_low_q <= LowProductWidth'(floor_im_i * d_low);
-    x_d_low_q <= LowProductWidth'(floor_re_i * d_low);
-    y_c_low_q <= LowProductWidth'(floor_im_i * c_low);
+    x_c_high_q  <= HighProductWidth'(floor_re_i * c_high);
+    y_d_high_q  <= HighProductWidth'(floor_im_i * d_high);
+    x_d_high_q  <= HighProductWidth'(floor_re_i * d_high);
+    y_c_high_q  <= HighProductWidth'(floor_im_i * c_high);
+    x_c_low_q   <= LowProductWidth'(floor_re_i * c_low);
+    y_d_low_q   <= LowProductWidth'(floor_im_i * d_low);
+    x_d_low_q   <= LowProductWidth'(floor_re_i * d_low);
+    y_c_low_q   <= LowProductWidth'(floor_im_i * c_low);
     bypass_re_q <= TermWidth'(floor_re_i) + TermWidth'(addend_i) + TermWidth'(round_re_i);
     bypass_im_q <= TermWidth'(floor_im_i) + TermWidth'(addend_i) + TermWidth'(round_im_i);
-    bypass_q <= bypass_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_q <= 1'b0;
+    end else begin
+      bypass_q <= bypass_i;
+    end
   end
 
   // the operand increments times the twiddle, added in the second stage
@@ -97,7 +105,14 @@ module ppl_butterfly_cmul
     end
     fraction_re_o <= re_sum[TwiddleFracBits-1:0];
     fraction_im_o <= im_sum[TwiddleFracBits-1:0];
-    exact_o <= bypass_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exact_o <= 1'b0;
+    end else begin
+      exact_o <= bypass_q;
+    end
   end
 
 endmodule

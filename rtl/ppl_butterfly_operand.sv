@@ -2,6 +2,7 @@ module ppl_butterfly_operand
   import ppl_pkg::*;
 (
     input logic clk_i,
+    input logic rst_ni,
 
     input logic signed [ WordWidth-1:0] value_i,
     input logic signed [ShiftWidth-1:0] shift_i,
@@ -73,7 +74,14 @@ module ppl_butterfly_operand
       floor_o <= scaled[OperandWidth-1:0];
     end
     round_o <= round_up && !above && !below && !lifted;
-    sat_o   <= above || below;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sat_o <= 1'b0;
+    end else begin
+      sat_o <= above || below;
+    end
   end
 
 endmodule
