@@ -203,13 +203,22 @@ module ppl_completion
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (start) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q.addr <= '0;
+      req_q.beats <= DmaBeatsWidth'(1);
+      req_q.stride <= StrideWidth'(1);
+      req_q.tag <= '0;
+    end else if (start) begin
       req_q.addr <= cfg_i.cring_base + (AddrWidth'(slot) << RecordBytesLog2);
       req_q.beats <= DmaBeatsWidth'(1);
       req_q.stride <= StrideWidth'(1);
       req_q.tag <= '0;
+    end
+  end
 
+  always_ff @(posedge clk_i) begin
+    if (start) begin
       record_q <= '0;
       record_q.phase <= !write_index_q[cfg_i.cring_log2];
       record_q.error <= chosen_error;

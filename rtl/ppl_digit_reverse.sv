@@ -9,21 +9,55 @@ module ppl_digit_reverse
     output logic      [IndexWidth-1:0] index_o
 );
 
+  localparam int unsigned DigitWidth = ppl_plan_pkg::Radix8Log2;
+  localparam int unsigned Radix4Width = 2;
+
   // 2-group index n2 to t2, the radix-8 digits swap ends and the short first digit lands at the bottom
   always_comb begin
     index_o = '0;
     unique case (plan_i.n2_log2)
-      4'd2: index_o[1:0] = sample_i[1:0];
-      4'd3: index_o[2:0] = sample_i[2:0];
-      4'd4: index_o[3:0] = {sample_i[2:0], sample_i[3]};
-      4'd5: index_o[4:0] = {sample_i[2:0], sample_i[4:3]};
-      4'd6: index_o[5:0] = {sample_i[2:0], sample_i[5:3]};
-      4'd7: index_o[6:0] = {sample_i[2:0], sample_i[5:3], sample_i[6]};
-      4'd8: index_o[7:0] = {sample_i[2:0], sample_i[5:3], sample_i[7:6]};
-      4'd9: index_o[8:0] = {sample_i[2:0], sample_i[5:3], sample_i[8:6]};
-      4'd10: index_o[9:0] = {sample_i[2:0], sample_i[5:3], sample_i[8:6], sample_i[9]};
-      4'd11: index_o[10:0] = {sample_i[2:0], sample_i[5:3], sample_i[8:6], sample_i[10:9]};
-      4'd12: index_o[11:0] = {sample_i[2:0], sample_i[5:3], sample_i[8:6], sample_i[11:9]};
+      P2Width'(2): index_o[1:0] = sample_i[0+:Radix4Width];
+      P2Width'(3): index_o[2:0] = sample_i[0+:DigitWidth];
+      P2Width'(4): index_o[3:0] = {sample_i[0+:DigitWidth], sample_i[DigitWidth]};
+      P2Width'(5): index_o[4:0] = {sample_i[0+:DigitWidth], sample_i[DigitWidth+:Radix4Width]};
+      P2Width'(6): index_o[5:0] = {sample_i[0+:DigitWidth], sample_i[DigitWidth+:DigitWidth]};
+      P2Width'(7):
+      index_o[6:0] = {
+        sample_i[0+:DigitWidth], sample_i[DigitWidth+:DigitWidth], sample_i[2*DigitWidth]
+      };
+      P2Width'(8):
+      index_o[7:0] = {
+        sample_i[0+:DigitWidth],
+        sample_i[DigitWidth+:DigitWidth],
+        sample_i[2*DigitWidth+:Radix4Width]
+      };
+      P2Width'(9):
+      index_o[8:0] = {
+        sample_i[0+:DigitWidth],
+        sample_i[DigitWidth+:DigitWidth],
+        sample_i[2*DigitWidth+:DigitWidth]
+      };
+      P2Width'(10):
+      index_o[9:0] = {
+        sample_i[0+:DigitWidth],
+        sample_i[DigitWidth+:DigitWidth],
+        sample_i[2*DigitWidth+:DigitWidth],
+        sample_i[3*DigitWidth]
+      };
+      P2Width'(11):
+      index_o[10:0] = {
+        sample_i[0+:DigitWidth],
+        sample_i[DigitWidth+:DigitWidth],
+        sample_i[2*DigitWidth+:DigitWidth],
+        sample_i[3*DigitWidth+:Radix4Width]
+      };
+      P2Width'(12):
+      index_o[11:0] = {
+        sample_i[0+:DigitWidth],
+        sample_i[DigitWidth+:DigitWidth],
+        sample_i[2*DigitWidth+:DigitWidth],
+        sample_i[3*DigitWidth+:DigitWidth]
+      };
       default: index_o = '0;
     endcase
   end

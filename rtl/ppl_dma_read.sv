@@ -51,79 +51,82 @@ module ppl_dma_read
   typedef logic [BeatSamples-2:0][LaneWidth-1:0] held_t;
 
   typedef struct packed {
-    logic       wide;
-    logic [1:0] step;
+    logic  wide;
+    lane_t step;
   } stride_t;
 
-  logic                                                  running_q;
+  logic                                           running_q;
 
   // transfer contexts
-  logic           [   NumReaders-1:0]                    busy_q;
-  logic           [   NumReaders-1:0][  DmaTagWidth-1:0] tag_q;
-  logic           [   NumReaders-1:0]                    load;
+  logic    [   NumReaders-1:0]                    busy_q;
+  logic    [   NumReaders-1:0][  DmaTagWidth-1:0] tag_q;
+  logic    [   NumReaders-1:0]                    load;
 
   // next burst of each context
-  logic           [   NumReaders-1:0][BeatAddrWidth-1:0] split_addr;
-  logic           [   NumReaders-1:0][              7:0] split_len;
-  logic           [   NumReaders-1:0]                    split_last;
-  stride_t        [   NumReaders-1:0]                    split_stride;
+  logic    [   NumReaders-1:0][BeatAddrWidth-1:0] split_addr;
+  logic    [   NumReaders-1:0][              7:0] split_len;
+  logic    [   NumReaders-1:0]                    split_last;
+  stride_t [   NumReaders-1:0]                    split_stride;
 
   // issue
-  logic           [   NumReaders-1:0]                    issue_request;
-  logic           [   NumReaders-1:0]                    issue_grant;
-  client_t                                               issue_client;
-  logic                                                  issue_enable;
-  logic                                                  issue;
-  logic                                                  ar_valid_q;
-  logic           [BeatAddrWidth-1:0]                    ar_beat_addr_q;
-  logic           [              7:0]                    ar_len_q;
+  logic    [   NumReaders-1:0]                    issue_request;
+  logic    [   NumReaders-1:0]                    issue_grant;
+  client_t                                        issue_client;
+  logic                                           issue_enable;
+  logic                                           issue;
+  logic                                           ar_valid_q;
+  logic    [BeatAddrWidth-1:0]                    ar_beat_addr_q;
+  logic    [              7:0]                    ar_len_q;
 
   // burst records
-  client_t                                               record_client_q[MaxReads];
-  logic           [  DmaTagWidth-1:0]                    record_tag_q   [MaxReads];
-  stride_t                                               record_stride_q[MaxReads];
-  logic           [     MaxReads-1:0]                    record_last_q;
-  slot_t                                                 write_slot_q;
-  slot_t                                                 read_slot_q;
-  count_t                                                count_q;
-  slot_t          [   NumReaders-1:0]                    newest_slot_q;
-  count_t         [   NumReaders-1:0]                    closed_q;
-  logic                                                  record_valid;
+  client_t                                        record_client_q[MaxReads];
+  logic    [  DmaTagWidth-1:0]                    record_tag_q   [MaxReads];
+  stride_t                                        record_stride_q[MaxReads];
+  logic    [     MaxReads-1:0]                    record_last_q;
+  slot_t                                          write_slot_q;
+  slot_t                                          read_slot_q;
+  count_t                                         count_q;
+  slot_t   [   NumReaders-1:0]                    newest_slot_q;
+  count_t  [   NumReaders-1:0]                    closed_q;
+  logic                                           record_valid;
 
   // beat routing
-  client_t                                               head_client;
-  logic                                                  head_last;
-  stride_t                                               head_stride;
-  logic                                                  head_open;
-  logic                                                  head_newest;
-  logic                                                  beat;
-  logic                                                  pop;
-  logic                                                  cancel_pending;
-  logic                                                  cancel;
-  logic                                                  mark_last;
-  logic                                                  final_beat;
-  logic           [   NumReaders-1:0]                    hold;
+  client_t                                        head_client;
+  logic                                           head_last;
+  stride_t                                        head_stride;
+  logic                                           head_open;
+  logic                                           head_newest;
+  logic                                           beat;
+  logic                                           pop;
+  logic                                           cancel_pending;
+  logic                                           cancel;
+  logic                                           mark_last;
+  logic                                           final_beat;
+  logic    [   NumReaders-1:0]                    hold;
 
   // lane packing
-  lane_t          [   NumReaders-1:0]                    phase_q;
-  lane_t          [   NumReaders-1:0]                    fill_q;
-  held_t          [   NumReaders-1:0]                    held_q;
-  logic           [   NumReaders-1:0]                    error_q;
-  lane_t                                                 head_phase;
-  lane_t                                                 head_fill;
-  logic           [    FillWidth-1:0]                    head_count;
-  logic           [    FillWidth-1:0]                    head_end;
-  lane_t                                                 next_phase;
-  beat_t                                                 r_lanes;
-  beat_t                                                 packed_beat;
-  logic                                                  complete;
-  logic                                                  emit;
+  lane_t   [   NumReaders-1:0]                    phase_q;
+  lane_t   [   NumReaders-1:0]                    fill_q;
+  held_t   [   NumReaders-1:0]                    held_q;
+  logic    [   NumReaders-1:0]                    error_q;
+  lane_t                                          head_phase;
+  lane_t                                          head_fill;
+  logic    [    FillWidth-1:0]                    head_count;
+  logic    [    FillWidth-1:0]                    head_end;
+  lane_t                                          next_phase;
+  beat_t                                          r_lanes;
+  beat_t                                          packed_beat;
+  logic                                           complete;
+  logic                                           emit;
 
   // client output register
-  logic                                                  out_valid_q;
-  client_t                                               out_client_q;
-  ppl_dma_rdata_t                                        out_q;
-  logic                                                  out_free;
+  logic                                           out_valid_q;
+  client_t                                        out_client_q;
+  beat_t                                          out_data_q;
+  logic                                           out_error_q;
+  logic                                           out_last_q;
+  logic    [  DmaTagWidth-1:0]                    out_tag_q;
+  logic                                           out_free;
 
   // ready outputs stay low until the first edge after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -166,8 +169,10 @@ module ppl_dma_read
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (load[c]) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tag_q[c] <= '0;
+      end else if (load[c]) begin
         tag_q[c] <= req_i[c].tag;
       end
     end
@@ -202,8 +207,11 @@ module ppl_dma_read
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_beat_addr_q <= '0;
+      ar_len_q       <= '0;
+    end else if (issue) begin
       ar_beat_addr_q <= split_addr[issue_client];
       ar_len_q       <= split_len[issue_client];
     end
@@ -247,8 +255,14 @@ module ppl_dma_read
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int slot = 0; slot < MaxReads; slot++) begin
+        record_client_q[slot] <= '0;
+        record_tag_q[slot]    <= '0;
+        record_stride_q[slot] <= '0;
+      end
+    end else if (issue) begin
       record_client_q[write_slot_q] <= issue_client;
       record_tag_q[write_slot_q]    <= tag_q[issue_client];
       record_stride_q[write_slot_q] <= split_stride[issue_client];
@@ -258,12 +272,16 @@ module ppl_dma_read
   // A cancelled transfer ends on its newest issued burst, which may already sit behind the
   // head. Its record is flagged last here, and the issue of that client is held while the
   // error beat waits so that no newer burst can slip in.
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      record_last_q[write_slot_q] <= split_last[issue_client];
-    end
-    if (mark_last) begin
-      record_last_q[newest_slot_q[head_client]] <= 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_last_q <= '0;
+    end else begin
+      if (issue) begin
+        record_last_q[write_slot_q] <= split_last[issue_client];
+      end
+      if (mark_last) begin
+        record_last_q[newest_slot_q[head_client]] <= 1'b1;
+      end
     end
   end
 
@@ -322,9 +340,9 @@ module ppl_dma_read
     head_count = FillWidth'(BeatSamples) - FillWidth'(head_phase);
     if (head_stride.wide) begin
       head_count = FillWidth'(1);
-    end else if (head_stride.step == 2'd2) begin
+    end else if (head_stride.step == lane_t'(2)) begin
       head_count = (head_phase < lane_t'(2)) ? FillWidth'(2) : FillWidth'(1);
-    end else if (head_stride.step == 2'd3) begin
+    end else if (head_stride.step == lane_t'(3)) begin
       head_count = (head_phase == '0) ? FillWidth'(2) : FillWidth'(1);
     end
   end
@@ -387,12 +405,21 @@ module ppl_dma_read
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_error_q <= 1'b0;
+      out_last_q  <= 1'b0;
+      out_tag_q   <= '0;
+    end else if (beat && emit) begin
+      out_error_q <= error_q[head_client] || r_i.resp[1];
+      out_last_q  <= final_beat;
+      out_tag_q   <= record_tag_q[read_slot_q];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (beat && emit) begin
-      out_q.data  <= packed_beat;
-      out_q.error <= error_q[head_client] || r_i.resp[1];
-      out_q.last  <= final_beat;
-      out_q.tag   <= record_tag_q[read_slot_q];
+      out_data_q <= packed_beat;
     end
   end
 
@@ -401,10 +428,17 @@ module ppl_dma_read
     data_valid_o[out_client_q] = out_valid_q;
   end
 
-  assign data_o = out_q;
+  assign data_o.data = out_data_q;
+  assign data_o.error = out_error_q;
+  assign data_o.last = out_last_q;
+  assign data_o.tag = out_tag_q;
   assign idle_o = (busy_q == '0) && !record_valid && !out_valid_q;
 
 `ifndef SYNTHESIS
+  localparam int unsigned PageBytes = 256;
+  localparam int unsigned PageShift = $clog2(PageBytes);
+  localparam int unsigned PageBeats = PageBytes >> BeatShift;
+
   for (genvar c = 0; c < NumReaders; c++) begin : g_client_checks
     a_request_held :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -445,7 +479,7 @@ module ppl_dma_read
 
   a_ar_in_page :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ar_valid_o |-> (ar_o.len[7:4] == '0) && ({1'b0, ar_o.addr[7:4]} + {1'b0, ar_o.len[3:0]} <= 5'd15));
+      ar_valid_o |-> int'(ar_o.addr[PageShift-1:BeatShift]) + int'(ar_o.len) < PageBeats);
 
   a_r_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

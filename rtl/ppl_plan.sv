@@ -40,8 +40,10 @@ module ppl_plan
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (job_valid_i && job_ready_o) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      planned_o <= '0;
+    end else if (job_valid_i && job_ready_o) begin
       planned_o.job  <= job_i;
       planned_o.plan <= plan;
     end

@@ -6,7 +6,14 @@ package ppl_plan_pkg;
   localparam int unsigned Radix8Log2 = 3;
   localparam int unsigned FixedShiftWidth = 3;
   localparam int unsigned OutShiftLsb = 24;
-  localparam int unsigned OutShiftWidth = 4;
+
+  // field widths of a pass
+  localparam ppl_pass_t PassFields = '0;
+  localparam int unsigned SpanLog2Width = $bits(PassFields.span_log2);
+  localparam int unsigned TwiddleShiftWidth = $bits(PassFields.twiddle_shift);
+  localparam int unsigned DigitWidth = $bits(PassFields.digit);
+  localparam int unsigned StoreShiftWidth = $bits(PassFields.store_shift);
+  localparam int unsigned GainWidth = $bits(PassFields.gain);
 
   // pass list and per-size constants of a job that passed its checks
   // only the size, mode and schedule fields of the job are read
@@ -14,7 +21,7 @@ package ppl_plan_pkg;
   function automatic ppl_plan_t plan_of(ppl_job_t job);
     ppl_plan_t plan;
     ppl_size_entry_t entry;
-    logic [1:0] first_log2;
+    logic [FirstLog2Width-1:0] first_log2;
     logic [PassWidth:0] two_passes;
     logic [PassWidth:0] three_end;
     ppl_radix_e radix;
@@ -24,14 +31,14 @@ package ppl_plan_pkg;
 
     // 2-group radix list from P2
     unique case (job.p2)
-      4'd4, 4'd7, 4'd10: first_log2 = 2'd1;
-      4'd2, 4'd5, 4'd8, 4'd11: first_log2 = 2'd2;
-      default: first_log2 = 2'd3;
+      P2Width'(4), P2Width'(7), P2Width'(10): first_log2 = FirstLog2Width'(1);
+      P2Width'(2), P2Width'(5), P2Width'(8), P2Width'(11): first_log2 = FirstLog2Width'(2);
+      default: first_log2 = FirstLog2Width'(3);
     endcase
     unique case (job.p2)
-      4'd2, 4'd3: two_passes = (PassWidth + 1)'(1);
-      4'd4, 4'd5, 4'd6: two_passes = (PassWidth + 1)'(2);
-      4'd7, 4'd8, 4'd9: two_passes = (PassWidth + 1)'(3);
+      P2Width'(2), P2Width'(3): two_passes = (PassWidth + 1)'(1);
+      P2Width'(4), P2Width'(5), P2Width'(6): two_passes = (PassWidth + 1)'(2);
+      P2Width'(7), P2Width'(8), P2Width'(9): two_passes = (PassWidth + 1)'(3);
       default: two_passes = (PassWidth + 1)'(4);
     endcase
     three_end = two_passes + (PassWidth + 1)'(job.p3);
@@ -55,32 +62,33 @@ package ppl_plan_pkg;
       if ((PassWidth + 1)'(p) < two_passes) begin
         if (p == 0) begin
           unique case (first_log2)
-            2'd1: radix = Radix2;
-            2'd2: radix = Radix4;
+            FirstLog2Width'(1): radix = Radix2;
+            FirstLog2Width'(2): radix = Radix4;
             default: radix = Radix8;
           endcase
           plan.passes[p].radix = radix;
           plan.passes[p].span_log2 = '0;
           // g is log2 r_0 minus one
-          plan.passes[p].store_shift = first_log2 - 2'd1;
-          plan.passes[p].gain = first_log2 - 2'd1;
+          plan.passes[p].store_shift = StoreShiftWidth'(first_log2 - FirstLog2Width'(1));
+          plan.passes[p].gain = GainWidth'(first_log2 - FirstLog2Width'(1));
         end else begin
           plan.passes[p].radix = Radix8;
-          plan.passes[p].span_log2 = 4'(first_log2) + 4'(Radix8Log2 * (p - 1));
-          plan.passes[p].store_shift = 2'd2;
-          plan.passes[p].gain = 2'd2;
+          plan.passes[p].span_log2 = SpanLog2Width'(first_log2) + SpanLog2Width'(Radix8Log2 * (p - 1));
+          plan.passes[p].store_shift = StoreShiftWidth'(2);
+          plan.passes[p].gain = GainWidth'(2);
         end
-        plan.passes[p].twiddle_shift = 4'(MaxLog2N - Radix8Log2 * p) - 4'(first_log2);
+        plan.passes[p].twiddle_shift = TwiddleShiftWidth'(MaxLog2N - Radix8Log2 * p)
+            - TwiddleShiftWidth'(first_log2);
       end else if ((PassWidth + 1)'(p) < three_end) begin
         plan.passes[p].radix = Radix3;
-        plan.passes[p].digit = 3'(p) - 3'(two_passes);
-        plan.passes[p].store_shift = 2'd2;
-        plan.passes[p].gain = 2'd1;
+        plan.passes[p].digit = DigitWidth'(p) - DigitWidth'(two_passes);
+        plan.passes[p].store_shift = StoreShiftWidth'(2);
+        plan.passes[p].gain = GainWidth'(1);
       end else if ((PassWidth + 1)'(p) < plan.num_passes) begin
         plan.passes[p].radix = Radix5;
-        plan.passes[p].digit = 3'(p) - 3'(three_end);
-        plan.passes[p].store_shift = 2'd3;
-        plan.passes[p].gain = 2'd1;
+        plan.passes[p].digit = DigitWidth'(p) - DigitWidth'(three_end);
+        plan.passes[p].store_shift = StoreShiftWidth'(3);
+        plan.passes[p].gain = GainWidth'(1);
       end
     end
 
@@ -90,7 +98,7 @@ package ppl_plan_pkg;
     // factor of 2 or 4 that they carry.
     unique case (job.mode)
       ModeFixed: begin
-        plan.output_shift = job.schedule[OutShiftLsb+:OutShiftWidth];
+        plan.output_shift = job.schedule[OutShiftLsb+:OutputShiftWidth];
         for (int p = 0; p < MaxPasses; p++) begin
           plan.passes[p].fixed_shift = job.schedule[FixedShiftWidth*p+:FixedShiftWidth];
         end
@@ -99,8 +107,8 @@ package ppl_plan_pkg;
         for (int p = 0; p < MaxPasses; p++) begin
           plan.passes[p].gain = '0;
           unique case (plan.passes[p].radix)
-            Radix3:  plan.passes[p].store_shift = 2'd1;
-            Radix5:  plan.passes[p].store_shift = 2'd2;
+            Radix3:  plan.passes[p].store_shift = StoreShiftWidth'(1);
+            Radix5:  plan.passes[p].store_shift = StoreShiftWidth'(2);
             default: plan.passes[p].store_shift = '0;
           endcase
         end

@@ -17,14 +17,16 @@ module ppl_regs
     output logic irq_o
 );
 
-  localparam int unsigned WordAddrWidth = LiteAddrWidth - 2;
   localparam int unsigned StrobeBytes = LiteDataWidth / 8;
+  localparam int unsigned ByteOffsetWidth = $clog2(StrobeBytes);
+  localparam int unsigned WordAddrWidth = LiteAddrWidth - ByteOffsetWidth;
   localparam int unsigned DringBaseLsb = 5;
   localparam int unsigned CringBaseLsb = 4;
-  localparam int unsigned BaseHiWidth = AddrWidth - 32;
+  localparam int unsigned BaseHiWidth = AddrWidth - LiteDataWidth;
   localparam logic [RingLog2Width-1:0] ResetLog2 = RingLog2Width'(4);
   localparam logic [RingLog2Width-1:0] MinLog2 = RingLog2Width'(1);
   localparam logic [RingLog2Width-1:0] MaxLog2 = RingLog2Width'(12);
+  localparam int unsigned ErrStatusPadWidth = LiteDataWidth - RingIndexWidth - 1;
 
   typedef logic [LiteDataWidth-1:0] word_t;
   typedef logic [WordAddrWidth-1:0] word_addr_t;
@@ -89,16 +91,16 @@ module ppl_regs
   word_t                                 irq_status_word;
   word_t                                 err_status_word;
 
-  assign ctrl_word = {29'd0, irq_err_en_q, irq_cpl_en_q, enable_q};
-  assign status_word = {30'd0, status_i.idle, status_i.busy};
-  assign dring_base_lo_word = {dring_base_q[31:DringBaseLsb], DringBaseLsb'(0)};
-  assign dring_base_hi_word = word_t'(dring_base_q[AddrWidth-1:32]);
+  assign ctrl_word = word_t'({irq_err_en_q, irq_cpl_en_q, enable_q});
+  assign status_word = word_t'({status_i.idle, status_i.busy});
+  assign dring_base_lo_word = {dring_base_q[LiteDataWidth-1:DringBaseLsb], DringBaseLsb'(0)};
+  assign dring_base_hi_word = word_t'(dring_base_q[AddrWidth-1:LiteDataWidth]);
   assign dring_size_word = word_t'(dring_log2_q);
-  assign cring_base_lo_word = {cring_base_q[31:CringBaseLsb], CringBaseLsb'(0)};
-  assign cring_base_hi_word = word_t'(cring_base_q[AddrWidth-1:32]);
+  assign cring_base_lo_word = {cring_base_q[LiteDataWidth-1:CringBaseLsb], CringBaseLsb'(0)};
+  assign cring_base_hi_word = word_t'(cring_base_q[AddrWidth-1:LiteDataWidth]);
   assign cring_size_word = word_t'(cring_log2_q);
-  assign irq_status_word = {30'd0, irq_err_q, irq_cpl_q};
-  assign err_status_word = {first_index_q, 15'd0, cpl_write_err_q};
+  assign irq_status_word = word_t'({irq_err_q, irq_cpl_q});
+  assign err_status_word = {first_index_q, ErrStatusPadWidth'(0), cpl_write_err_q};
 
   // channel handshakes
   assign lite_rsp_o.aw_ready = rst_ni && !aw_full_q;
@@ -150,13 +152,23 @@ module ppl_regs
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (lite_req_i.aw_valid && lite_rsp_o.aw_ready) begin
-      aw_addr_q <= lite_req_i.aw.addr[LiteAddrWidth-1:2];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_addr_q <= '0;
+      w_strb_q  <= '0;
+    end else begin
+      if (lite_req_i.aw_valid && lite_rsp_o.aw_ready) begin
+        aw_addr_q <= lite_req_i.aw.addr[LiteAddrWidth-1:ByteOffsetWidth];
+      end
+      if (lite_req_i.w_valid && lite_rsp_o.w_ready) begin
+        w_strb_q <= lite_req_i.w.strb;
+      end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (lite_req_i.w_valid && lite_rsp_o.w_ready) begin
       w_data_q <= lite_req_i.w.data;
-      w_strb_q <= lite_req_i.w.strb;
     end
     if (read_accept) begin
       r_data_q <= read_data;
@@ -168,7 +180,7 @@ module ppl_regs
     hit  = 1'b1;
     data = '0;
     unique case ({
-      addr, 2'b00
+      addr, ByteOffsetWidth'(0)
     })
       RegId:          data = IdValue;
       RegVersion:     data = VersionValue;
@@ -192,7 +204,7 @@ module ppl_regs
   endfunction
 
   always_comb begin
-    lookup(lite_req_i.ar.addr[LiteAddrWidth-1:2], read_data, read_hit);
+    lookup(lite_req_i.ar.addr[LiteAddrWidth-1:ByteOffsetWidth], read_data, read_hit);
     lookup(aw_addr_q, write_old, write_hit);
   end
 
@@ -210,11 +222,11 @@ module ppl_regs
   assign size_value = w_data_q[RingLog2Width-1:0];
   assign size_valid = w_strb_q[0] && (size_value >= MinLog2) && (size_value <= MaxLog2);
 
-  assign clear_irq_cpl = write_commit && ({aw_addr_q, 2'b00} == RegIrqStatus) &&
+  assign clear_irq_cpl = write_commit && ({aw_addr_q, ByteOffsetWidth'(0)} == RegIrqStatus) &&
       w_strb_q[0] && w_data_q[0];
-  assign clear_irq_err = write_commit && ({aw_addr_q, 2'b00} == RegIrqStatus) &&
+  assign clear_irq_err = write_commit && ({aw_addr_q, ByteOffsetWidth'(0)} == RegIrqStatus) &&
       w_strb_q[0] && w_data_q[1];
-  assign clear_cpl_write_err = write_commit && ({aw_addr_q, 2'b00} == RegErrStatus) &&
+  assign clear_cpl_write_err = write_commit && ({aw_addr_q, ByteOffsetWidth'(0)} == RegErrStatus) &&
       w_strb_q[0] && w_data_q[0];
 
   // software registers
@@ -237,7 +249,7 @@ module ppl_regs
 
       if (write_commit) begin
         unique case ({
-          aw_addr_q, 2'b00
+          aw_addr_q, ByteOffsetWidth'(0)
         })
           RegCtrl: begin
             enable_q     <= write_value[0];
@@ -246,12 +258,12 @@ module ppl_regs
           end
           RegDringBaseLo: begin
             if (ring_writable) begin
-              dring_base_q[31:DringBaseLsb] <= write_value[31:DringBaseLsb];
+              dring_base_q[LiteDataWidth-1:DringBaseLsb] <= write_value[LiteDataWidth-1:DringBaseLsb];
             end
           end
           RegDringBaseHi: begin
             if (ring_writable) begin
-              dring_base_q[AddrWidth-1:32] <= write_value[BaseHiWidth-1:0];
+              dring_base_q[AddrWidth-1:LiteDataWidth] <= write_value[BaseHiWidth-1:0];
             end
           end
           RegDringSize: begin
@@ -266,12 +278,12 @@ module ppl_regs
           end
           RegCringBaseLo: begin
             if (ring_writable) begin
-              cring_base_q[31:CringBaseLsb] <= write_value[31:CringBaseLsb];
+              cring_base_q[LiteDataWidth-1:CringBaseLsb] <= write_value[LiteDataWidth-1:CringBaseLsb];
             end
           end
           RegCringBaseHi: begin
             if (ring_writable) begin
-              cring_base_q[AddrWidth-1:32] <= write_value[BaseHiWidth-1:0];
+              cring_base_q[AddrWidth-1:LiteDataWidth] <= write_value[BaseHiWidth-1:0];
             end
           end
           RegCringSize: begin

@@ -3,16 +3,15 @@ module ppl_twiddle
   import ppl_twiddle_rom_pkg::*;
 (
     input  logic                                                      clk_i,
-    // the reset only qualifies assertions because the unit holds no control state
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                                      rst_ni,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  ppl_table_e                                                table_i,
     input  logic         [NumTwiddlePorts-1:0][TwiddleIndexWidth-1:0] index_i,
     output ppl_twiddle_t [NumTwiddlePorts-1:0]                        twiddle_o
 );
 
-  localparam int unsigned OctantOffsetWidth = TwiddleIndexWidth - 3;
+  localparam int unsigned QuadrantWidth = 2;
+  localparam int unsigned OctantWidth = QuadrantWidth + 1;
+  localparam int unsigned OctantOffsetWidth = TwiddleIndexWidth - OctantWidth;
   localparam int unsigned AddressWidth = OctantOffsetWidth + 1;
   localparam logic [AddressWidth-1:0] OctantSpan = AddressWidth'(1 << OctantOffsetWidth);
   localparam int unsigned Table3Ports = 2;
@@ -29,7 +28,7 @@ module ppl_twiddle
     localparam bit ServesTable5 = port < Table5Ports;
 
     logic [TwiddleIndexWidth-1:0] index;
-    logic [1:0] quadrant;
+    logic [QuadrantWidth-1:0] quadrant;
     logic upper;
     logic [OctantOffsetWidth-1:0] offset;
     logic fold3;
@@ -52,7 +51,7 @@ module ppl_twiddle
 
     // fold into the stored part of the table
     assign index = index_i[port];
-    assign quadrant = index[TwiddleIndexWidth-1-:2];
+    assign quadrant = index[TwiddleIndexWidth-1-:QuadrantWidth];
     assign upper = index[OctantOffsetWidth];
     assign offset = index[OctantOffsetWidth-1:0];
     assign fold3 = index > Table3Last;
@@ -78,12 +77,20 @@ module ppl_twiddle
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      address_q <= address;
-      table_q <= table_i;
-      swap_q <= swap;
-      negate_re_q <= negate_re;
-      negate_im_q <= negate_im;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        address_q <= '0;
+        table_q <= Table4096;
+        swap_q <= 1'b0;
+        negate_re_q <= 1'b0;
+        negate_im_q <= 1'b0;
+      end else begin
+        address_q <= address;
+        table_q <= table_i;
+        swap_q <= swap;
+        negate_re_q <= negate_re;
+        negate_im_q <= negate_im;
+      end
     end
 
     // table read and sign restore
