@@ -5,7 +5,8 @@ module ppl_formal_order_queue
     // zero leaves the bus, software and the load stage free, otherwise each answers within
     // BusLatency cycles and the consumer index advances within QueueBound cycles
     parameter int unsigned BusLatency = 0,
-    parameter int unsigned QueueBound = 0
+    parameter int unsigned QueueBound = 0,
+    parameter int unsigned Prefetch   = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -31,7 +32,7 @@ module ppl_formal_order_queue
       write_id: 0,
       max_reads: DefaultCfg.max_reads,
       max_writes: DefaultCfg.max_writes,
-      desc_prefetch: 2,
+      desc_prefetch: Prefetch,
       load_contexts: DefaultCfg.load_contexts,
       token_depth: DefaultCfg.token_depth,
       cpl_depth: DefaultCfg.cpl_depth,
@@ -256,6 +257,36 @@ module ppl_formal_order_queue
       assert (request_ok);
       assert (room_ok);
       assert (progress_ok);
+    end
+  end
+
+  // The credits are counted inside the queue, because a lost credit only slows the fetches and
+  // the ring order stays intact.
+  logic [2:0] checks_q;
+  int         held;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      checks_q <= '0;
+    end else begin
+      checks_q <= checks_q + 3'(u_job_queue.desc_done) - 3'(u_job_queue.check_valid);
+    end
+  end
+
+  assign held = int'(u_job_queue.credit_q) + int'(u_job_queue.fifo_count) + int'(checks_q) +
+      (u_job_queue.fetch_list_q[0].valid ? int'(u_job_queue.owed_q) : 0) +
+      (u_job_queue.fetch_list_q[1].valid ? int'(u_job_queue.fetch_list_q[1].count) : 0);
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (held == int'(Prefetch));
+    end
+  end
+
+  // dropped fetch ends as a job leaves
+  always_comb begin
+    if (rst_ni) begin
+      cover (transfer_end && job_take && u_job_queue.head_discard);
     end
   end
 `else

@@ -5,10 +5,11 @@ module tb_ppl_job_queue;
   localparam longint AddrLimit = 64'd1 << 40;
 
   // Planned counts: the directed jobs are 40 in long bursts, 48 single posts, 24 races of 12,
-  // 1 to 8 after a doorbell and 13 plus 65,535 overposted. The jobs of a random phase depend on
-  // the room in its ring and are planned as they are posted. The cycles of the fixed-length
-  // random runs (four small rings, read errors, big ring, final run) are planned as well.
-  localparam int DirectedPlanned = 40 + 48 + 24 * 12 + 36 + 13 + 65535;
+  // 1 to 8 after a doorbell, 13 plus 65,535 overposted and 18 around a dropped fetch. The jobs
+  // of a random phase depend on the room in its ring and are planned as they are posted. The
+  // cycles of the fixed-length random runs (four small rings, read errors, big ring, final run)
+  // are planned as well.
+  localparam int DirectedPlanned = 40 + 48 + 24 * 12 + 36 + 13 + 65535 + 18;
   localparam int RandomCyclesPlanned = 4 * 3000 + 6000 + 8000 + 2000;
 
   logic clk = 1'b0;
@@ -158,6 +159,7 @@ module tb_ppl_job_queue;
   logic [7:0] model_seq;
   int reserved;
   int fetches, full_fetches, end_limited, truncated, error_beats, dropped_fetches;
+  int dropped_with_job = 0;
   int most_in_flight, feature_jobs;
   int codes_seen[16];
 
@@ -239,6 +241,8 @@ module tb_ppl_job_queue;
   int gap_percent = 30;
   int ready_percent = 70;
   int job_ready_percent = 70;
+  int cut_keep = 0;
+  bit pop_on_drop = 0;
   bit low_error;
   bit low_half;
   logic [127:0] low_data;
@@ -273,6 +277,15 @@ module tb_ppl_job_queue;
       stop_beat = burst_end + extra;
       if (stop_beat > r.beats) stop_beat = r.beats;
       if (stop_beat < r.beats && !discard) truncated++;
+    end
+    // the next kept fetch ends with an error after cut_keep descriptors
+    if (cut_keep > 0 && cut_keep < count && !discard) begin
+      list[2*cut_keep-1].error = 1'b1;
+      list[2*cut_keep-1].data  = {$urandom, $urandom, $urandom, $urandom};
+      error_beats++;
+      stop_beat = 2 * cut_keep;
+      truncated++;
+      cut_keep = 0;
     end
     for (int b = 0; b < stop_beat; b++) begin
       list[b].last = (b == stop_beat - 1);
@@ -355,6 +368,7 @@ module tb_ppl_job_queue;
             reserved -= f.count - f.arrived;
             if (f.discard) begin
               dropped_fetches++;
+              if (job_taken) dropped_with_job++;
             end else if (f.arrived < f.count) begin
               model_fetch = model_cons;
               foreach (in_flight[k]) in_flight[k].discard = 1;
@@ -421,6 +435,8 @@ module tb_ppl_job_queue;
         end
       end
       job_ready = ($urandom_range(99) < job_ready_percent);
+      if (pop_on_drop && data_valid && data.last && in_flight.size() != 0 && in_flight[0].discard)
+        job_ready = 1'b1;
     end
   end
 
@@ -650,6 +666,42 @@ module tb_ppl_job_queue;
       repeat (200) @(negedge clk);
       check(requests == requests_before && dring_cons == 16'd12, "fetch stops at DRING_PROD");
       overposted = 0;
+    end
+
+    // A fetch dropped behind a short one ends in the cycle a job leaves. Jobs are held back
+    // until its last beat, so the credits of both come back in one cycle.
+    begin
+      int dropped_before;
+      setup_ring(4);
+      ready_percent = 100;
+      gap_percent = 0;
+      latency_min = 30;
+      latency_max = 30;
+      job_ready_percent = 0;
+      dropped_before = dropped_with_job;
+      cut_keep = 2;
+      pop_on_drop = 1;
+      post(3);
+      run(8, 0);
+      post(3);
+      run(80, 0);
+      pop_on_drop = 0;
+      check(cut_keep == 0 && dropped_with_job == dropped_before + 1, $sformatf(
+            "dropped fetch ends as a job leaves (%0d)", dropped_with_job - dropped_before));
+      job_ready_percent = 100;
+      wait_drained();
+
+      // every credit is back, so a held queue fetches eight
+      job_ready_percent = 0;
+      latency_min = 2;
+      latency_max = 10;
+      repeat (2) @(negedge clk);
+      post(12);
+      run(100, 0);
+      check(reserved == 8 && in_flight.size() == 0, $sformatf(
+            "all eight credits back after the dropped fetch (%0d)", reserved));
+      job_ready_percent = 100;
+      wait_drained();
     end
     ready_percent = 60;
     gap_percent = 30;
