@@ -32,7 +32,6 @@ module ppl_addr_gen
   localparam int unsigned OddDigits = MaxDigits3 + MaxDigits5;
   localparam int unsigned Group5Start = MaxDigits3;
   localparam int unsigned DigitIndexWidth = $clog2(OddDigits);
-  localparam int unsigned PassDigitWidth = $clog2(MaxDigits3);
   localparam int unsigned PairedN2Log2 = 2;
   localparam logic [NumLanes-1:0] Radix3Lanes = {NumLanes{1'b1}} >> 2;
   localparam logic [NumLanes-1:0] Radix5Lanes = {NumLanes{1'b1}} >> 3;

@@ -1,8 +1,6 @@
 module ppl_bfp
   import ppl_pkg::*;
-#(
-    localparam int unsigned FixedShiftWidth = 3
-) (
+(
     input logic clk_i,
     // the assertions sample the reset synchronously in disable iff, which is simulation only
     /* verilator lint_off SYNCASYNCNET */

@@ -1,8 +1,7 @@
 module ppl_butterfly
   import ppl_pkg::*;
 #(
-    parameter type side_t = logic,
-    localparam int unsigned StoreShiftWidth = 2
+    parameter type side_t = logic
 ) (
     input logic clk_i,
     // the assertions sample the reset synchronously in disable iff, which is simulation only

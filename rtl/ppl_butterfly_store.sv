@@ -2,8 +2,7 @@ module ppl_butterfly_store
   import ppl_pkg::*;
 #(
     parameter int unsigned SumWidth = OperandWidth + 6,
-    localparam int unsigned MaxStoreShift = 3,
-    localparam int unsigned StoreShiftWidth = $clog2(MaxStoreShift + 1)
+    localparam int unsigned MaxStoreShift = 3
 ) (
     // the rounding half of the store shift is already included in sum_i
     input logic signed [SumWidth-1:0] sum_i,

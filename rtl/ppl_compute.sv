@@ -34,9 +34,6 @@ module ppl_compute
   localparam int unsigned NumGenerators = 2;
   localparam int unsigned TwiddleStage = PoolReadLatency - TwiddleLatency;
   localparam int unsigned OutstandingWidth = 2;
-  localparam int unsigned FixedShiftWidth = 3;
-  localparam int unsigned StoreShiftWidth = 2;
-  localparam int unsigned GainWidth = 2;
   localparam int unsigned SatSumWidth = SatWidth + 1;
 
   typedef logic [NumLanes-1:0][IndexWidth-1:0] lane_index_t;

@@ -46,8 +46,6 @@ module ppl_drain
   localparam int unsigned LaneShift = $clog2(BeatSamples);
   localparam int unsigned SatEventWidth = $clog2(2 * BeatSamples + 1);
   localparam int unsigned JobEventWidth = MaxLog2N + 2;
-  localparam int unsigned OutShiftLsb = 24;
-  localparam int unsigned OutShiftWidth = 4;
   // latency of u_out_shift
   localparam int unsigned ShiftLatency = 2;
 
@@ -75,7 +73,7 @@ module ppl_drain
   logic [BufferWidth-1:0] buffer_q[Contexts];
   logic inverse_q[Contexts];
   ppl_mode_e mode_q[Contexts];
-  logic [OutShiftWidth-1:0] fixed_shift_q[Contexts];
+  logic [OutputShiftWidth-1:0] fixed_shift_q[Contexts];
   logic signed [ShiftWidth-1:0] shift_q[Contexts];
   logic signed [ExpWidth-1:0] exponent_q[Contexts];
   logic [SatWidth-1:0] sat_q[Contexts];
@@ -401,7 +399,7 @@ module ppl_drain
         buffer_q[alloc_q]      <= computed_i.buffer;
         inverse_q[alloc_q]     <= computed_i.job.inverse;
         mode_q[alloc_q]        <= computed_i.job.mode;
-        fixed_shift_q[alloc_q] <= computed_i.job.schedule[OutShiftLsb+:OutShiftWidth];
+        fixed_shift_q[alloc_q] <= computed_i.job.schedule[OutShiftLsb+:OutputShiftWidth];
       end
       if (range_shift_valid) begin
         shift_q[shift_context] <= shift;

@@ -228,14 +228,23 @@ package ppl_pkg;
   // span_log2 and twiddle_shift describe passes of the 2-group, digit those of the
   // 3- and 5-groups. store_shift is the number of bits the store rounds away and gain
   // the growth of the exponent, which differ for the Winograd kernels.
+  localparam int unsigned SpanLog2Width = 4;
+  localparam int unsigned TwiddleShiftWidth = 4;
+  localparam int unsigned PassDigitWidth = $clog2(MaxDigits3);
+  localparam int unsigned StoreShiftWidth = 2;
+  localparam int unsigned GainWidth = 2;
+  localparam int unsigned FixedShiftWidth = 3;
+  // the output shift of a fixed schedule sits above the pass shifts
+  localparam int unsigned OutShiftLsb = 24;
+
   typedef struct packed {
     ppl_radix_e radix;
-    logic [3:0] span_log2;
-    logic [3:0] twiddle_shift;
-    logic [2:0] digit;
-    logic [1:0] store_shift;
-    logic [1:0] gain;
-    logic [2:0] fixed_shift;
+    logic [SpanLog2Width-1:0] span_log2;
+    logic [TwiddleShiftWidth-1:0] twiddle_shift;
+    logic [PassDigitWidth-1:0] digit;
+    logic [StoreShiftWidth-1:0] store_shift;
+    logic [GainWidth-1:0] gain;
+    logic [FixedShiftWidth-1:0] fixed_shift;
   } ppl_pass_t;
 
   // per-size constants

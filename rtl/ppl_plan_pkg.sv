@@ -4,16 +4,6 @@ package ppl_plan_pkg;
   import ppl_size_rom_pkg::*;
 
   localparam int unsigned Radix8Log2 = 3;
-  localparam int unsigned FixedShiftWidth = 3;
-  localparam int unsigned OutShiftLsb = 24;
-
-  // field widths of a pass
-  localparam ppl_pass_t PassFields = '0;
-  localparam int unsigned SpanLog2Width = $bits(PassFields.span_log2);
-  localparam int unsigned TwiddleShiftWidth = $bits(PassFields.twiddle_shift);
-  localparam int unsigned DigitWidth = $bits(PassFields.digit);
-  localparam int unsigned StoreShiftWidth = $bits(PassFields.store_shift);
-  localparam int unsigned GainWidth = $bits(PassFields.gain);
 
   // pass list and per-size constants of a job that passed its checks
   // only the size, mode and schedule fields of the job are read
@@ -81,12 +71,12 @@ package ppl_plan_pkg;
             - TwiddleShiftWidth'(first_log2);
       end else if ((PassWidth + 1)'(p) < three_end) begin
         plan.passes[p].radix = Radix3;
-        plan.passes[p].digit = DigitWidth'(p) - DigitWidth'(two_passes);
+        plan.passes[p].digit = PassDigitWidth'(p) - PassDigitWidth'(two_passes);
         plan.passes[p].store_shift = StoreShiftWidth'(2);
         plan.passes[p].gain = GainWidth'(1);
       end else if ((PassWidth + 1)'(p) < plan.num_passes) begin
         plan.passes[p].radix = Radix5;
-        plan.passes[p].digit = DigitWidth'(p) - DigitWidth'(three_end);
+        plan.passes[p].digit = PassDigitWidth'(p) - PassDigitWidth'(three_end);
         plan.passes[p].store_shift = StoreShiftWidth'(3);
         plan.passes[p].gain = GainWidth'(1);
       end
