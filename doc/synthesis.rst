@@ -65,7 +65,7 @@ This method has these limits:
 Results
 -------
 
-The figures below belong to commit ecb6bd9, whose RTL is the current one. Worst setup slack at the slow corner is +249.3 ps with no failing endpoint. The netlist has 486,146 cells (45,638 flip-flops and 96 SRAM macros) and 90,329 um^2 of cell area, of which the macros take 28,090 um^2.
+The figures below belong to commit ecb6bd9. The later design-rule fixes added resets to control registers in most units and restructured a few control sums, and the design has not been synthesized since, so the cell counts and slack of the current RTL will differ a little. Worst setup slack at the slow corner is +249.3 ps with no failing endpoint. The netlist has 486,146 cells (45,638 flip-flops and 96 SRAM macros) and 90,329 um^2 of cell area, of which the macros take 28,090 um^2.
 
 .. list-table::
    :header-rows: 1

@@ -84,7 +84,7 @@ Outside CI, `make regress SEEDS=n COVERAGE=` runs every top-level test, or those
 | synthesized top started from X in Icarus: control outputs after reset | every one known (13 of 15 control output bits at X before reset), register read accepted in the first cycle after reset | every one known | `make gls` |
 | synthesized top, 15 jobs in three batches: 128- and 60-point jobs in both directions at strides 1 to 6 with one fenced, one ended by an R error and one rejected, four cut by a reset in mid-traffic, then a dynamic, a fixed-mode 128-point and an unscaled 24-point job | 11 records and 844 output samples bit-exact, the error records and their untouched outputs, every word of the cut jobs old or final, no word between samples written | bit-exact | `make gls` |
 
-The synthesis and gate-level figures are from commit ecb6bd9, whose RTL is the current one. `make gls` ran 72 cycles for the reset test and 2,023 for the job test. Its Icarus compile and both runs took 36 minutes 55 seconds in 5.3 GB on a machine shared with a layout and the CI run, with the job run at lowered priority for most of that time, so it runs outside CI. A run of 1,242 cycles on a quieter machine took 6 minutes 38 seconds. The Verilator route with Liberty cells was dropped after the flat 190 MB netlist passed 10.8 GB in Verilator. Cells and area per unit after synthesis (`make synth`, hierarchical, so small modules count in their parent):
+The synthesis and gate-level figures are from commit ecb6bd9, before the design-rule fixes that added resets to control registers in most units (see Known issues). Neither `make synth` nor `make gls` has run on the current RTL. `make gls` ran 72 cycles for the reset test and 2,023 for the job test. Its Icarus compile and both runs took 36 minutes 55 seconds in 5.3 GB on a machine shared with a layout and the CI run, with the job run at lowered priority for most of that time, so it runs outside CI. A run of 1,242 cycles on a quieter machine took 6 minutes 38 seconds. The Verilator route with Liberty cells was dropped after the flat 190 MB netlist passed 10.8 GB in Verilator. Cells and area per unit after synthesis (`make synth`, hierarchical, so small modules count in their parent):
 
 | unit | cells | area (um^2) |
 |---|---|---|
