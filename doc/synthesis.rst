@@ -187,7 +187,7 @@ The synthesized top is far beyond what the machines here can place and route in 
 
    TMPDIR=/tmp make pnr-ppl_regs JOBS=8
 
-A unit's die is sized from its cell area at 45 % utilization. Modules with wide struct ports and little logic (``ppl_plan``, ``ppl_regs``, ``ppl_completion``, ``ppl_butterfly_cmul``) use 20 % so that the die edge holds their pins, and the buffer pool uses 25 % and a placement density of 0.45 to leave channels between its 96 macros. Its global placement runs without routability inflation, which kept reverting between the macro rows. The detailed router of the full buffer pool needs more memory than a 24 GB machine gives it. Its first two runs shared the machine with other layouts and were stopped by the kernel at 18 GB, one tenth of the way through the first iteration. The third ran with eight router threads. Track assignment alone took it to 21 GB, and the kernel stopped it at 24.4 GB, with nothing else running on the machine, one fifth of the way through the first iteration, after global routing had again closed with +6.5 ps. Fewer threads would not have saved enough, because the memory before the first routing worker was already 21 GB. The pool is therefore laid out in two smaller pieces from the same config and SDC. ``ppl_buffer_pool_bank`` is one bank with its three macros and its port selection, at 20 % utilization because its four 8-lane ports need 1,750 pins. ``ppl_buffer_pool_reduced`` is ``ppl_buffer_pool`` with ``Depth`` set to 64 words a bank (``VERILOG_TOP_PARAMS``), so each bank is two ``fakeram_64x20`` macros side by side. It keeps the free list, the port registers, the crossbars of all 32 banks and the read return of all four buffers, and differs from the full pool only in the offset width at each bank and in the macros. The full pool stays available as ``make pnr-ppl_buffer_pool`` but is not part of ``PNR_UNITS``. ``syn/pnr/pdn.tcl`` is the platform's power grid with its M5 straps at half the pitch, because the 4.18 um wide ``fakeram_512x8`` otherwise falls between two straps wherever the macro placer puts it.
+A unit's die is sized from its cell area at 45 % utilization. Modules with wide struct ports and little logic (``ppl_plan``, ``ppl_regs``, ``ppl_completion``, ``ppl_butterfly_cmul``) use 20 % so that the die edge holds their pins, and the buffer pool uses 25 % and a placement density of 0.45 to leave channels between its 96 macros. Its global placement runs without routability inflation, which kept reverting between the macro rows. The detailed router of the full buffer pool needs more memory than a 24 GB machine gives it. Its first two runs shared the machine with other layouts and were stopped by the kernel at 18 GB, one tenth of the way through the first iteration. The third ran with eight router threads. Track assignment alone took it to 21 GB, and the kernel stopped it at 24.4 GB, with nothing else running on the machine, one fifth of the way through the first iteration, after global routing had again closed with +6.5 ps. Fewer threads would not have saved enough, because the memory before the first routing worker was already 21 GB. The pool is therefore laid out in two smaller pieces from the same config and SDC. ``ppl_buffer_pool_bank`` is one bank with its three macros and its port selection, at 20 % utilization because its four 8-lane ports need 1,750 pins. ``ppl_buffer_pool_reduced`` is ``ppl_buffer_pool`` with ``Depth`` set to 64 words a bank (``VERILOG_TOP_PARAMS``), so each bank is two ``fakeram_64x20`` macros side by side. It keeps the free list, the port registers, the crossbars of all 32 banks and the read return of all four buffers, and differs from the full pool only in the offset width at each bank and in the macros. The full pool stays available as ``make pnr-ppl_buffer_pool`` but is not part of ``PNR_UNITS``. The reduced pool (48,669 cells after synthesis and 64 macros, 26.6 % utilization) closed global routing with +179.8 ps at WC, but its detailed router also ran out of memory. With eight threads it was killed by the kernel at 22.5 GB, 70 % of the way through its first iteration with 32,858 violations. Resumed from the same global routing with four threads and nothing else running, it reached 21.4 GB at the same point and was stopped there for time. In both runs the memory grew with the routed fraction of the die at about the same rate, so the thread count was not what set it. A lower utilization, which would thin the crossbar wiring around the macros, was not tried. ``syn/pnr/pdn.tcl`` is the platform's power grid with its M5 straps at half the pitch, because the 4.18 um wide ``fakeram_512x8`` otherwise falls between two straps wherever the macro placer puts it.
 
 Unit constraints
 ~~~~~~~~~~~~~~~~
