@@ -264,6 +264,14 @@ Every task is a bounded model check with ``smtbmc yices``, except the cover task
      - ``DRING_CONS`` advances within 12 cycles
      - 24
      - 70 s
+   * - ``queue_credit``
+     - fetch credits, queued and checked descriptors and owed fetch counts add up to the prefetch of three
+     - 22
+     - 123 s
+   * - ``queue_credit_cover``
+     - a dropped fetch ends in the cycle a job leaves, at a prefetch of three
+     - reached at step 14 of 16
+     - 2 s
    * - ``fence``
      - fence held, request order, release within 4 cycles
      - 12
@@ -277,7 +285,7 @@ Every task is a bounded model check with ``smtbmc yices``, except the cover task
 
 ``make -f dv/formal/control.mk formal-control`` runs these tasks with four jobs and then the simulation, and ``make formal`` includes it. One task runs as ``make -f dv/formal/control.mk formal-control-fence``, and the simulation alone as ``formal-control-sim``. Logs and counterexamples go to ``build/formal-control``.
 
-These checks were shown to fail on planted faults in copies of the RTL: a token picked without an exact ``seq`` match (``completion_order``), an owed count that skips on a record write error (``completion_ring`` and ``fence``), a fence flag set for the wrong jobs or cleared late (``fence``), a refetch that restarts one descriptor early (``queue_order`` and the simulation), and a queue that loses the room of the descriptors missing from a cut fetch (``queue_progress`` and the simulation).
+These checks were shown to fail on planted faults in copies of the RTL: a token picked without an exact ``seq`` match (``completion_order``), an owed count that skips on a record write error (``completion_ring`` and ``fence``), a fence flag set for the wrong jobs or cleared late (``fence``), a refetch that restarts one descriptor early (``queue_order`` and the simulation), a queue that loses the room of the descriptors missing from a cut fetch (``queue_progress`` and the simulation), and a queue that returns the wrong credit for a dropped fetch ending as a job leaves (``queue_credit``, and the directed scenario of the queue's unit test). The two credit tasks run the queue harness with a prefetch of three, because at the default of two that leg of the credit update cannot be reached.
 
 Limits
 ~~~~~~
