@@ -52,7 +52,7 @@ make -j4 --output-sync=target lint elab formal coverage
 make mutants MUTANT_JOBS=6
 ```
 
-These are the commands that CI runs through `.ci/run`. On a clean clone with an empty HOME, `.ci/run` took 27 minutes 18 seconds on an eight-core machine with nothing else running (commit d416960), within the half hour that CI aims at. With the ten top-level cases and the unit count plans added since, it took 34 minutes 20 seconds (commit bbfe310) on the same machine while a layout routed beside it, and it has not been timed alone since. `make coverage` runs `make test` with coverage instrumentation and then merges and checks the data, so the suite runs once. `make test` runs the unit testbenches under `dv/unit/`, the reference model's self-check, every top-level test with its fixed seed, including the throughput and small-job measurements of the `perf` test, and the accuracy run. The testbench is constrained-random, and its `randomize()` calls need the z3 solver. `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and their simulation. `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks that its test fails, or proves it equivalent, either because both copies elaborate to an identical netlist or with eqy. `doc/verification.rst` is the test plan.
+These are the commands that CI runs through `.ci/run`. On a clean clone with an empty HOME, `.ci/run` took 27 minutes 18 seconds on an eight-core machine with nothing else running (commit d416960), within the half hour that CI aims at. With the cases, count plans and proofs added since, it took 27 minutes 24 seconds (commit bb83d28) on the same machine, beside layouts of small units running at the lowest priority and a rerun of eight deliberate test bugs. `make coverage` runs `make test` with coverage instrumentation and then merges and checks the data, so the suite runs once. `make test` runs the unit testbenches under `dv/unit/`, the reference model's self-check, every top-level test with its fixed seed, including the throughput and small-job measurements of the `perf` test, and the accuracy run. The testbench is constrained-random, and its `randomize()` calls need the z3 solver. `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and their simulation. `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks that its test fails, or proves it equivalent, either because both copies elaborate to an identical netlist or with eqy. `doc/verification.rst` is the test plan.
 
 Outside CI, `make regress SEEDS=n COVERAGE=` runs every top-level test, or those named in `REGRESS_TESTS`, on n fresh seeds without coverage instrumentation, `make synth` synthesizes the whole top, `make pnr` lays out each unit of `PNR_UNITS` (`make pnr-<module>` one of them, `make pnr-table` the table below) and `make gls` runs the synthesized netlist (`make gls-rtl` runs the same testbench on the RTL in Verilator). Other targets are `make accuracy` and `make accuracy-model`. Every target writes under `build`, or under the folder given as `BUILD=<dir>` on the make command line.
 
@@ -67,7 +67,7 @@ Outside CI, `make regress SEEDS=n COVERAGE=` runs every top-level test, or those
 | Parseval ratio, Gaussian jobs | within 1 +/- 3.0e-5 | 1 +/- 3.2e-4 | `make accuracy-model` |
 | four 4,096-point FFTs and one 3,240-point IDFT, doorbell to the last record's B, 100-cycle memory | 13,933 cycles | 14,000 cycles | `make test-top` (perf) |
 | 12-point IDFT jobs with eight queued, mean interval between records | 64.2 cycles | 96 cycles | `make test-top` (perf) |
-| mix of 12- to 48-point jobs in both directions, for information | 70.5 cycles per job | none | `make test-top` (perf) |
+| mix of 12- to 48-point jobs in both directions, for information | 70.7 cycles per job | none | `make test-top` (perf) |
 | pass turnaround, last read to first read, every radix | 14 cycles | 15 cycles (budget of the plan) | `make test-top` (perf) |
 | gap in compute between jobs already loaded | 1 cycle | none | `make test-top` (perf) |
 | drain idle cycles inside one job, W always ready | 0 (power of two), 3 (2^a * 3^b), 11 (with 5^c) | 0 | `make test-buffers-drain` |
@@ -76,7 +76,7 @@ Outside CI, `make regress SEEDS=n COVERAGE=` runs every top-level test, or those
 | rate at strides of 5 or more, L-cycle memory | 8 samples per (L + 1) cycles (load), per (L + 2) cycles (output) | the specification's bound | `make test-top` (stride_rate), `make test-dma-rate` |
 | top-level tests on fresh seeds, 2 per test (commit 4311b34) | 50 runs, 48 passed, 2 known issues (`stride_rate` on the known drain loss), 0 failed | no failure outside the known issues | `make regress SEEDS=2 COVERAGE=` |
 | top-level tests on fresh seeds, 40 per test (commit 84f051e, before the known-failure match and the kernel's port registers) | 968 runs, 928 passed, 40 failed, every failure `stride_rate` on the known drain loss | no failure outside the known issues | `make regress SEEDS=40 COVERAGE=` |
-| line and branch coverage, unit and top-level suites merged | 99.3 % of lines, 99.7 % of branches | 90 % | `make coverage` |
+| line and branch coverage, unit and top-level suites merged | 99.3 % of lines, 99.5 % of branches | 90 % | `make coverage` |
 | cover points of the test plan | 336 of 336 bins hit | every bin | `make coverage` |
 | worst setup slack after synthesis, slow corner, 1,627.6 ps clock, before placement | +249.3 ps | 0 ps or more | `make synth` |
 | cells after synthesis, including 96 SRAM macros | 486,146 | none | `make synth` |
