@@ -102,13 +102,13 @@ The synthesis figures come from the stock OpenROAD flow with ideal clocks and no
 
 ## Layout
 
-`make pnr` takes each unit of `PNR_UNITS` through the stock OpenROAD flow on ASAP7 as the top of its own die, from one config and one SDC (`syn/pnr`), at 614.4 MHz at the WC and BC corners, with a maximum and a minimum delay on every port (`doc/synthesis.rst`). The table is `make pnr-table` over the units whose runs finished. The address generator was laid out from commit d561a74, which differs from the current RTL only in width names of the packages, with the same values. The other nine rows are from earlier RTL: the registers, plan and completion stage from commit 82b48cb, the DMA, drain index and complex multiplier from commit 807b817, the job queue and load map from commit 6e788f0 and the pool bank from commit b2a211c. The design-rule fixes have since given resets to control registers in each of these nine units, and the job queue, load map and DMA changed some control sums into registered ones, so these nine rows must be run again. Runs of the drain index, load map, job queue, registers, plan and pool bank on the new RTL were started and stopped, to leave the memory to the detailed router of the reduced buffer pool. Slack is in ps, and a runtime is the wall time of the last flow invocation on a machine shared with the test suites and other layouts.
+`make pnr` takes each unit of `PNR_UNITS` through the stock OpenROAD flow on ASAP7 as the top of its own die, from one config and one SDC (`syn/pnr`), at 614.4 MHz at the WC and BC corners, with a maximum and a minimum delay on every port (`doc/synthesis.rst`). The table is `make pnr-table` over the units whose runs finished. The registers and plan were laid out from commit 10a3a1b, whose RTL is the current one, and the address generator from commit d561a74, which differs from the current RTL only in width names of the packages, with the same values. The other seven rows are from earlier RTL: the completion stage from commit 82b48cb, the DMA, drain index and complex multiplier from commit 807b817, the job queue and load map from commit 6e788f0 and the pool bank from commit b2a211c. The design-rule fixes have since given resets to control registers in each of these seven units, and the job queue, load map and DMA changed some control sums into registered ones, so these seven rows must be run again. Runs of them on the new RTL were started twice and stopped, first to leave the memory to the detailed router of the reduced buffer pool and then to land. Slack is in ps, and a runtime is the wall time of the last flow invocation on a machine shared with the test suites and other layouts.
 
 | unit | cells | area (um^2) | utilization | WC setup | WC hold | BC setup | BC hold | unrouted nets | DRC | runtime | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| ppl_regs | 1880 | 231.3 | 23.0 % | 302.8 | 8.0 | 375.7 | 7.7 | 0 | 0 | 1:12:44 | 1.7 GB |
+| ppl_regs | 1867 | 231.9 | 22.8 % | 262.9 | 2.1 | 346.2 | 2.8 | 0 | 0 | 51:09.36 | 1.7 GB |
 | ppl_addr_gen | 4352 | 552.9 | 49.9 % | 207.8 | 3.8 | 654.5 | 2.9 | 0 | 0 | 1:13:38 | 1.9 GB |
-| ppl_plan | 2479 | 351.3 | 23.2 % | 286.2 | 22.3 | 369.6 | 14.2 | 0 | 0 | 18:56.84 | 2.3 GB |
+| ppl_plan | 3427 | 403.9 | 24.1 % | 275.2 | 1.1 | 372.2 | 8.0 | 0 | 0 | 55:51.84 | 1.9 GB |
 | ppl_completion | 6174 | 864.7 | 21.2 % | 222.1 | 17.1 | 350.4 | 7.3 | 0 | 0 | 56:33.26 | 3.3 GB |
 | ppl_dma | 8946 | 1170.2 | 48.2 % | 190.7 | 3.2 | 348.9 | 4.7 | 0 | 0 | 58:47.62 | 3.1 GB |
 | ppl_drain_index | 9713 | 1395.9 | 45.8 % | 161.6 | 10.4 | 631.6 | 6.1 | 0 | 0 | 50:30.26 | 6.2 GB |
@@ -145,7 +145,7 @@ A global placement of the whole top was not run. It is not needed for the unit-b
 - The SymbiYosys proofs are bounded, except the buffer-pool ownership proof, which is by induction. Stalls in the load and drain maps are proved at 12 and 36 points only, the DMA proofs use reduced configurations, the progress bounds hold for a bus that answers within one or two cycles, and compute and drain are abstracted in the order proofs (`doc/formal.rst`).
 - The reference model's self-check allows 2 lsb instead of 1 lsb on full-scale DC and alternating-sign inputs at precoding sizes, and 1.25 lsb rms instead of 1.0 on impulses. The tighter bounds were missed by 1.05 lsb at 972 and 1,944 points and by 1.045 lsb at 1,024 points, and the figures were traced by hand through the specification's arithmetic (`make test-model`).
 - Constrained-random draws do not reach the sizes uniformly (128 points comes up in about 20 % of free draws), so the directed sweeps `fft_sizes` and `precoding_sizes` carry every size.
-- The layout is incomplete, so release 1.0 is not marked. Of the 15 units of `make pnr`, 10 have rows that finished clean, but only the address generator's is of the current RTL. The other nine are of RTL from before the design-rule fixes and must be run again (see Layout). The butterfly kernel missed after two attempts: the second routed every net with no violation and closed setup at both corners, but missed WC hold by 1.6 ps on one input port. The twiddle unit missed after two attempts, its detailed router not converging (best figure +273.6 ps WC setup after global routing). The full buffer pool missed after three attempts (best figure +6.5 ps WC setup after global routing) and the reduced pool of 64 words a bank after two (best figure +179.8 ps after global routing), both on the detailed router's memory, which passed 21 GB in the first routing iteration of each. The load window (one attempt, stopped after global placement) and the drain window (not run) have not finished. No global placement of the whole top was run (`doc/synthesis.rst`), and `make synth` and `make gls` have not run on the current RTL.
+- The layout is incomplete, so release 1.0 is not marked. Of the 15 units of `make pnr`, 10 have rows that finished clean, but only those of the registers, plan and address generator are of the current RTL. The other seven are of RTL from before the design-rule fixes and must be run again (see Layout). The butterfly kernel missed after two attempts: the second routed every net with no violation and closed setup at both corners, but missed WC hold by 1.6 ps on one input port. The twiddle unit missed after two attempts, its detailed router not converging (best figure +273.6 ps WC setup after global routing). The full buffer pool missed after three attempts (best figure +6.5 ps WC setup after global routing) and the reduced pool of 64 words a bank after two (best figure +179.8 ps after global routing), both on the detailed router's memory, which passed 21 GB in the first routing iteration of each. The load window (one attempt, stopped after global placement) and the drain window (not run) have not finished. No global placement of the whole top was run (`doc/synthesis.rst`), and `make synth` and `make gls` have not run on the current RTL.
 - Of the deliberate test bugs in `dv/mutants/mutants.tsv`, two rows are waived (m10 and m29), each with its reason in the table, and 8 are proved equivalent instead of being caught by a test (m15, m23, m26, m32, m34, m54, m58, m61). m47 and m59 add only out-of-range reads, which Verilator folds to zero, and m41 and m42 add only out-of-range writes, which Verilator drops while Yosys turns them into writes of an unknown value to element 0. These four are caught by the bounded proofs of `formal-data`, which leave every unknown value free, and not by a simulation. m41 and m42 were proved equivalent until the Winograd kernels took registered terms, after which eqy no longer could. m44 left the table when the descriptor queue's credit update was rewritten and its line went.
 - The top-level scoreboard keeps alternative readings (at most 32) where the specification leaves an order free: load bursts that several jobs could take, including jobs with identical inputs, and output bursts of jobs whose outputs share no word. An overflow can only fail a test. The most readings seen were 9 for loads (`overlap_inputs`) and 2 for outputs (`interleaved_outputs`). The engine drains in descriptor order, so the pairs of `interleaved_outputs` posted higher-first never compete for an AW and check only the placement, and no case places outputs at strides of 8 or more that interleave at odd-beat offsets. An interleaved AW is settled by the strobes of its data, so a strobe fault there may be reported against the other job of the pair. The engine never loaded the later of two twins first on the seeds run, so `twin_error` shows that order to the scoreboard through a replayed bus as well.
 - Since the kernel took registered terms, the eighth-turn rotation (`ppl_butterfly_rotate`) and stage 5 of the radix-5 kernel each add the result of another add or subtract in one stage (x + y of v = first - second, and A = a_1 + a_2). Yosys folds each into one carry-save sum, and the routed kernel closed setup with them at +147.1 ps WC, but they depart from one add per stage. A restructure that spreads each constant product over the sum keeps one add per stage at the same latency. It matched the present modules over 2,000,000 random cycles and in `make test-datapath`, and the rotation was also proved equivalent with z3 (the radix-5 proof timed out). It was not adopted, because it deepens the first multiplier stage from 51 to 74 gate levels in a generic Yosys mapping, deeper than the complex multiplier.
