@@ -49,14 +49,20 @@ module ppl_buffer_pool
   localparam logic [NumPorts-1:0] WritePorts = NumPorts'((1 << PortLoadWrite) |
                                                          (1 << PortComputeWrite));
 
+  // the load and drain present lane k to bank k, the compute ports any order
+  localparam logic [NumPorts-1:0] BankOrderPorts = NumPorts'((1 << PortLoadWrite) |
+                                                             (1 << PortDrainRead));
+
   ppl_port_t [  NumPorts-1:0]                                   ports;
-  ppl_port_t [  NumPorts-1:0]                                   ports_q;
-  logic      [  NumPorts-1:0][   NumLanes-1:0]                  lane_valid_q;
-  logic      [  NumPorts-1:0][   NumLanes-1:0][  BankWidth-1:0] lane_bank_q;
-  logic      [  NumPorts-1:0][   NumLanes-1:0][OffsetWidth-1:0] lane_offset_q;
-  ppl_word_t [  NumPorts-1:0][   NumLanes-1:0]                  lane_data_q;
+  ppl_lane_t [  NumPorts-1:0][   NumBanks-1:0]                  bank_lanes;
+  logic      [  NumPorts-1:0][   NumBanks-1:0]                  bank_valid_q;
+  logic      [  NumPorts-1:0][   NumBanks-1:0][OffsetWidth-1:0] bank_offset_q;
+  ppl_word_t [  NumPorts-1:0][   NumBanks-1:0]                  bank_data_q;
+  ppl_lane_t [  NumPorts-1:0][   NumBanks-1:0]                  bank_lanes_q;
   logic      [  NumPorts-1:0][BufferWidth-1:0]                  buffer_q;
   logic      [  NumPorts-1:0]                                   port_active;
+  logic      [  NumLanes-1:0]                                   compute_lane_valid_q;
+  logic      [  NumLanes-1:0][  BankWidth-1:0]                  compute_lane_bank_q;
 
   // free list
   logic      [NumBuffers-1:0]                                   free_q;
@@ -141,32 +147,50 @@ module ppl_buffer_pool
   assign ports[PortDrainRead]    = drain_read_i;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
-    for (genvar l = 0; l < NumLanes; l++) begin : g_lane
+    // lanes into bank order
+    if (BankOrderPorts[p]) begin : g_in_order
+      assign bank_lanes[p] = ports[p].lanes;
+    end else begin : g_permute
+      always_comb begin
+        for (int k = 0; k < NumBanks; k++) begin
+          bank_lanes[p][k] = '0;
+          for (int l = 0; l < NumLanes; l++) begin
+            if (ports[p].lanes[l].valid && ports[p].lanes[l].bank == BankWidth'(k)) begin
+              bank_lanes[p][k] = bank_lanes[p][k] | ports[p].lanes[l];
+            end
+          end
+        end
+      end
+    end
+
+    for (genvar k = 0; k < NumBanks; k++) begin : g_bank
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          lane_valid_q[p][l]  <= 1'b0;
-          lane_bank_q[p][l]   <= '0;
-          lane_offset_q[p][l] <= '0;
+          bank_valid_q[p][k]  <= 1'b0;
+          bank_offset_q[p][k] <= '0;
         end else begin
-          lane_valid_q[p][l] <= ports[p].lanes[l].valid;
-          if (ports[p].lanes[l].valid) begin
-            lane_bank_q[p][l]   <= ports[p].lanes[l].bank;
-            lane_offset_q[p][l] <= ports[p].lanes[l].offset;
+          bank_valid_q[p][k] <= bank_lanes[p][k].valid;
+          if (bank_lanes[p][k].valid) begin
+            bank_offset_q[p][k] <= bank_lanes[p][k].offset;
           end
         end
       end
 
-      always_ff @(posedge clk_i) begin
-        if (ports[p].lanes[l].valid) begin
-          lane_data_q[p][l] <= WritePorts[p] ? ports[p].lanes[l].data : '0;
+      if (WritePorts[p]) begin : g_write
+        always_ff @(posedge clk_i) begin
+          if (bank_lanes[p][k].valid) begin
+            bank_data_q[p][k] <= bank_lanes[p][k].data;
+          end
         end
+      end else begin : g_read
+        assign bank_data_q[p][k] = '0;
       end
 
-      assign ports_q[p].lanes[l] = '{
-              valid: lane_valid_q[p][l],
-              bank: lane_bank_q[p][l],
-              offset: lane_offset_q[p][l],
-              data: lane_data_q[p][l]
+      assign bank_lanes_q[p][k] = '{
+              valid: bank_valid_q[p][k],
+              bank: BankWidth'(k),
+              offset: bank_offset_q[p][k],
+              data: bank_data_q[p][k]
           };
     end
 
@@ -178,8 +202,6 @@ module ppl_buffer_pool
       end
     end
 
-    assign ports_q[p].buffer = buffer_q[p];
-
     always_comb begin
       port_active[p] = 1'b0;
       for (int l = 0; l < NumLanes; l++) begin
@@ -188,8 +210,31 @@ module ppl_buffer_pool
     end
   end
 
+  // compute read lanes, kept in lane order for the read return
+  for (genvar l = 0; l < NumLanes; l++) begin : g_compute_lane
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        compute_lane_valid_q[l] <= 1'b0;
+        compute_lane_bank_q[l]  <= '0;
+      end else begin
+        compute_lane_valid_q[l] <= compute_read_i.lanes[l].valid;
+        if (compute_read_i.lanes[l].valid) begin
+          compute_lane_bank_q[l] <= compute_read_i.lanes[l].bank;
+        end
+      end
+    end
+  end
+
   // banks
   ppl_word_t [NumBuffers-1:0][NumBanks-1:0] bank_rdata;
+  ppl_lane_t [  NumBanks-1:0][NumPorts-1:0] bank_column;
+
+  // bank k of every buffer sees only the ports' bank-k requests
+  for (genvar k = 0; k < NumBanks; k++) begin : g_column
+    for (genvar p = 0; p < NumPorts; p++) begin : g_port
+      assign bank_column[k][p] = bank_lanes_q[p][k];
+    end
+  end
 
   for (genvar b = 0; b < NumBuffers; b++) begin : g_buffer
     for (genvar k = 0; k < NumBanks; k++) begin : g_bank
@@ -198,47 +243,57 @@ module ppl_buffer_pool
           .WritePorts(WritePorts),
           .Depth     (Depth)
       ) u_bank (
-          .clk_i   (clk_i),
-          .rst_ni  (rst_ni),
-          .buffer_i(BufferWidth'(b)),
-          .bank_i  (BankWidth'(k)),
-          .ports_i(ports_q),
-          .rdata_o(bank_rdata[b][k])
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .buffer_i     (BufferWidth'(b)),
+          .port_buffer_i(buffer_q),
+          .lanes_i      (bank_column[k]),
+          .rdata_o      (bank_rdata[b][k])
       );
     end
   end
 
   // read return, one stage behind the banks
   localparam int unsigned ReadPortIndex[NumReadPorts] = '{PortComputeRead, PortDrainRead};
+  localparam int unsigned ReadCompute = 0;
+  localparam int unsigned ReadDrain = 1;
 
-  logic      [NumReadPorts-1:0][BufferWidth-1:0]                read_buffer_q;
-  logic      [NumReadPorts-1:0][   NumLanes-1:0]                read_valid_q;
-  logic      [NumReadPorts-1:0][   NumLanes-1:0][BankWidth-1:0] read_bank_q;
-  ppl_word_t [NumReadPorts-1:0][   NumBanks-1:0]                read_bank_word;
-  logic      [NumReadPorts-1:0][   NumLanes-1:0]                rdata_valid_q;
-  ppl_word_t [NumReadPorts-1:0][   NumLanes-1:0]                rdata_word_q;
+  logic      [NumReadPorts-1:0][BufferWidth-1:0] read_buffer_q;
+  logic      [NumReadPorts-1:0][   NumLanes-1:0] read_valid_q;
+  logic      [    NumLanes-1:0][  BankWidth-1:0] read_bank_q;
+  ppl_word_t [NumReadPorts-1:0][   NumBanks-1:0] read_bank_word;
+  logic      [NumReadPorts-1:0][   NumLanes-1:0] rdata_valid_q;
+  ppl_word_t [NumReadPorts-1:0][   NumLanes-1:0] rdata_word_q;
 
-  for (genvar r = 0; r < NumReadPorts; r++) begin : g_read
-    for (genvar l = 0; l < NumLanes; l++) begin : g_lane
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          read_valid_q[r][l]  <= 1'b0;
-          rdata_valid_q[r][l] <= 1'b0;
-          read_bank_q[r][l]   <= '0;
-        end else begin
-          read_valid_q[r][l]  <= lane_valid_q[ReadPortIndex[r]][l];
-          rdata_valid_q[r][l] <= read_valid_q[r][l];
-          read_bank_q[r][l]   <= lane_bank_q[ReadPortIndex[r]][l];
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        if (read_valid_q[r][l]) begin
-          rdata_word_q[r][l] <= read_bank_word[r][read_bank_q[r][l]];
-        end
+  for (genvar l = 0; l < NumLanes; l++) begin : g_read_lane
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_valid_q[ReadCompute][l]  <= 1'b0;
+        read_valid_q[ReadDrain][l]    <= 1'b0;
+        rdata_valid_q[ReadCompute][l] <= 1'b0;
+        rdata_valid_q[ReadDrain][l]   <= 1'b0;
+        read_bank_q[l]                <= '0;
+      end else begin
+        read_valid_q[ReadCompute][l]  <= compute_lane_valid_q[l];
+        read_valid_q[ReadDrain][l]    <= bank_valid_q[PortDrainRead][l];
+        rdata_valid_q[ReadCompute][l] <= read_valid_q[ReadCompute][l];
+        rdata_valid_q[ReadDrain][l]   <= read_valid_q[ReadDrain][l];
+        read_bank_q[l]                <= compute_lane_bank_q[l];
       end
     end
 
+    // the drain's lanes are in bank order, so only the compute read selects a bank
+    always_ff @(posedge clk_i) begin
+      if (read_valid_q[ReadCompute][l]) begin
+        rdata_word_q[ReadCompute][l] <= read_bank_word[ReadCompute][read_bank_q[l]];
+      end
+      if (read_valid_q[ReadDrain][l]) begin
+        rdata_word_q[ReadDrain][l] <= read_bank_word[ReadDrain][l];
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NumReadPorts; r++) begin : g_read
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         read_buffer_q[r] <= '0;
@@ -252,8 +307,8 @@ module ppl_buffer_pool
     end
   end
 
-  assign compute_rdata_o = '{valid: rdata_valid_q[0], data: rdata_word_q[0]};
-  assign drain_rdata_o   = '{valid: rdata_valid_q[1], data: rdata_word_q[1]};
+  assign compute_rdata_o = '{valid: rdata_valid_q[ReadCompute], data: rdata_word_q[ReadCompute]};
+  assign drain_rdata_o   = '{valid: rdata_valid_q[ReadDrain], data: rdata_word_q[ReadDrain]};
 
 `ifndef SYNTHESIS
   // ownership of the lane ports
@@ -276,6 +331,12 @@ module ppl_buffer_pool
             ports[p].lanes[l].bank != ports[p].lanes[m].bank);
       end
 
+      if (BankOrderPorts[p]) begin : g_in_order
+        a_lane_in_bank_order :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            ports[p].lanes[l].valid |-> ports[p].lanes[l].bank == BankWidth'(l));
+      end
+
       // a reduced pool ignores the high offset bits
       if (Depth < 2 ** OffsetWidth) begin : g_reduced
         a_offset_in_depth :
@@ -283,6 +344,27 @@ module ppl_buffer_pool
             ports[p].lanes[l].valid |-> ports[p].lanes[l].offset < OffsetWidth'(Depth));
       end
     end
+  end
+
+  // the permutation keeps every lane
+  for (genvar p = 0; p < NumPorts; p++) begin : g_check_permute
+    logic [NumLanes-1:0] lane_valid;
+    logic [NumBanks-1:0] bank_valid;
+
+    for (genvar l = 0; l < NumLanes; l++) begin : g_lane
+      assign lane_valid[l] = ports[p].lanes[l].valid;
+    end
+
+    for (genvar k = 0; k < NumBanks; k++) begin : g_bank
+      assign bank_valid[k] = bank_lanes[p][k].valid;
+    end
+
+    a_permute_keeps_lanes :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+        lane_valid
+    ) == $countones(
+        bank_valid
+    ));
   end
 
   // read latency

@@ -6,17 +6,19 @@ module ppl_buffer_pool_bank
     parameter int unsigned Depth = BankDepth,
     localparam int unsigned BankAddrWidth = $clog2(Depth)
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
+    input  logic                                         clk_i,
+    input  logic                                         rst_ni,
     // position of this bank in the pool, tied off by the parent
-    input  logic      [BufferWidth-1:0] buffer_i,
-    input  logic      [  BankWidth-1:0] bank_i,
-    input  ppl_port_t [   NumPorts-1:0] ports_i,
-    output ppl_word_t                   rdata_o
+    input  logic      [BufferWidth-1:0]                  buffer_i,
+    input  logic      [   NumPorts-1:0][BufferWidth-1:0] port_buffer_i,
+    // the bank field of each request names this bank, so only valid, offset and data are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ppl_lane_t [   NumPorts-1:0]                  lanes_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output ppl_word_t                                    rdata_o
 );
 
-  localparam int unsigned SelWidth = NumPorts * NumLanes;
-  logic      [     SelWidth-1:0] hit;
+  logic      [     NumPorts-1:0] hit;
   logic                          req;
   logic                          we;
   logic      [BankAddrWidth-1:0] addr;
@@ -24,27 +26,21 @@ module ppl_buffer_pool_bank
 
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      for (int l = 0; l < NumLanes; l++) begin
-        hit[p*NumLanes+l] = ports_i[p].lanes[l].valid && (ports_i[p].buffer == buffer_i) &&
-            (ports_i[p].lanes[l].bank == bank_i);
-      end
+      hit[p] = lanes_i[p].valid && (port_buffer_i[p] == buffer_i);
     end
   end
 
-  // one-hot and-or mux, at most one lane hits a bank
+  // one-hot and-or mux, at most one port owns the buffer
   always_comb begin
     req   = |hit;
     we    = 1'b0;
     addr  = '0;
     wdata = '0;
     for (int p = 0; p < NumPorts; p++) begin
-      for (int l = 0; l < NumLanes; l++) begin
-        addr = addr |
-            ({BankAddrWidth{hit[p*NumLanes+l]}} & ports_i[p].lanes[l].offset[BankAddrWidth-1:0]);
-        if (WritePorts[p]) begin
-          we    = we | hit[p*NumLanes+l];
-          wdata = wdata | ({$bits(ppl_word_t) {hit[p*NumLanes+l]}} & ports_i[p].lanes[l].data);
-        end
+      addr = addr | ({BankAddrWidth{hit[p]}} & lanes_i[p].offset[BankAddrWidth-1:0]);
+      if (WritePorts[p]) begin
+        we    = we | hit[p];
+        wdata = wdata | ({$bits(ppl_word_t) {hit[p]}} & lanes_i[p].data);
       end
     end
   end
@@ -61,5 +57,10 @@ module ppl_buffer_pool_bank
       .wdata_i(wdata),
       .rdata_o(rdata_o)
   );
+
+`ifndef SYNTHESIS
+  a_one_port :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit));
+`endif
 
 endmodule

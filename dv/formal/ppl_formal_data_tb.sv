@@ -20,50 +20,49 @@ module ppl_formal_data_tb;
 
   // pool bank
   /* verilator lint_off SYNCASYNCNET */
-  logic                         bank_rst_n;
+  logic                                          bank_rst_n;
   /* verilator lint_on SYNCASYNCNET */
-  logic      [ BufferWidth-1:0] bank_buffer;
-  logic      [   BankWidth-1:0] bank_index;
-  logic      [ OffsetWidth-1:0] watch;
-  ppl_port_t [NumPoolPorts-1:0] ports;
+  logic      [ BufferWidth-1:0]                  bank_buffer;
+  logic      [   BankWidth-1:0]                  bank_index;
+  logic      [ OffsetWidth-1:0]                  watch;
+  logic      [NumPoolPorts-1:0][BufferWidth-1:0] port_buffers;
+  ppl_lane_t [NumPoolPorts-1:0]                  lanes;
 
   ppl_formal_pool_bank u_pool_bank (
-      .clk_i   (clk),
-      .rst_ni  (bank_rst_n),
-      .buffer_i(bank_buffer),
-      .bank_i  (bank_index),
-      .watch_i (watch),
-      .ports_i (ports)
+      .clk_i        (clk),
+      .rst_ni       (bank_rst_n),
+      .buffer_i     (bank_buffer),
+      .watch_i      (watch),
+      .port_buffer_i(port_buffers),
+      .lanes_i      (lanes)
   );
 
-  // lanes that miss this bank, and at most one that hits it
+  // ports on other buffers, and at most one on this bank's buffer
   task automatic drive_ports();
     int target;
-    target = $urandom % (NumPoolPorts * NumLanes * 2);
+    target = $urandom % (NumPoolPorts * 2);
     for (int p = 0; p < NumPoolPorts; p++) begin
-      ports[p].buffer = ($urandom % 2 == 0) ? bank_buffer : BufferWidth'($urandom);
-      for (int l = 0; l < NumLanes; l++) begin
-        ports[p].lanes[l].valid  = $urandom % 2 == 0;
-        ports[p].lanes[l].offset = OffsetWidth'($urandom % OffsetRange);
-        ports[p].lanes[l].data   = {WordWidth'($urandom), WordWidth'($urandom)};
-        if (p * NumLanes + l == target) begin
-          ports[p].buffer = bank_buffer;
-          ports[p].lanes[l].valid = 1'b1;
-          ports[p].lanes[l].bank = bank_index;
-        end else begin
-          ports[p].lanes[l].bank = bank_index + BankWidth'(1 + $urandom % (NumBanks - 1));
-        end
+      lanes[p].valid  = $urandom % 2 == 0;
+      lanes[p].bank   = bank_index;
+      lanes[p].offset = OffsetWidth'($urandom % OffsetRange);
+      lanes[p].data   = {WordWidth'($urandom), WordWidth'($urandom)};
+      if (p == target) begin
+        port_buffers[p] = bank_buffer;
+        lanes[p].valid  = 1'b1;
+      end else begin
+        port_buffers[p] = bank_buffer + BufferWidth'(1 + $urandom % (NumBuffers - 1));
       end
     end
   endtask
 
   initial begin
     void'($urandom(Seed));
-    bank_rst_n  = 1'b0;
-    bank_buffer = BufferWidth'($urandom);
-    bank_index  = BankWidth'($urandom);
-    watch       = OffsetWidth'($urandom % OffsetRange);
-    ports       = '0;
+    bank_rst_n   = 1'b0;
+    bank_buffer  = BufferWidth'($urandom);
+    bank_index   = BankWidth'($urandom);
+    watch        = OffsetWidth'($urandom % OffsetRange);
+    port_buffers = '0;
+    lanes        = '0;
     repeat (2) @(negedge clk);
     bank_rst_n = 1'b1;
     repeat (BankCycles) begin

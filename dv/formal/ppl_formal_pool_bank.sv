@@ -11,21 +11,18 @@ module ppl_formal_pool_bank
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input logic [BufferWidth-1:0] buffer_i,
-    input logic [BankWidth-1:0] bank_i,
     input logic [OffsetWidth-1:0] watch_i,
-    input ppl_port_t [NumPoolPorts-1:0] ports_i
+    // every port's buffer and its request to this bank
+    input logic [NumPoolPorts-1:0][BufferWidth-1:0] port_buffer_i,
+    input ppl_lane_t [NumPoolPorts-1:0] lanes_i
 );
 
-  localparam int unsigned NumSelects = NumPoolPorts * NumLanes;
-
   logic [BufferWidth-1:0] buffer_q;
-  logic [  BankWidth-1:0] bank_q;
   logic [OffsetWidth-1:0] watch_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       buffer_q <= buffer_i;
-      bank_q   <= bank_i;
       watch_q  <= watch_i;
     end
   end
@@ -37,38 +34,35 @@ module ppl_formal_pool_bank
       .NumPorts  (NumPoolPorts),
       .WritePorts(WritePorts)
   ) u_bank (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .buffer_i(buffer_q),
-      .bank_i  (bank_q),
-      .ports_i (ports_i),
-      .rdata_o (rdata)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .buffer_i     (buffer_q),
+      .port_buffer_i(port_buffer_i),
+      .lanes_i      (lanes_i),
+      .rdata_o      (rdata)
   );
 
-  // lane that hits this bank
-  logic      [ NumSelects-1:0] hit;
-  logic                        hit_write;
-  logic      [OffsetWidth-1:0] hit_offset;
-  ppl_word_t                   hit_data;
+  // port that hits this bank
+  logic      [NumPoolPorts-1:0] hit;
+  logic                         hit_write;
+  logic      [ OffsetWidth-1:0] hit_offset;
+  ppl_word_t                    hit_data;
 
   always_comb begin
     hit_write  = 1'b0;
     hit_offset = '0;
     hit_data   = '0;
     for (int p = 0; p < NumPoolPorts; p++) begin
-      for (int l = 0; l < NumLanes; l++) begin
-        hit[p*NumLanes+l] = ports_i[p].lanes[l].valid && ports_i[p].buffer == buffer_q &&
-            ports_i[p].lanes[l].bank == bank_q;
-        if (hit[p*NumLanes+l]) begin
-          hit_write  = WritePorts[p];
-          hit_offset = ports_i[p].lanes[l].offset;
-          hit_data   = ports_i[p].lanes[l].data;
-        end
+      hit[p] = lanes_i[p].valid && port_buffer_i[p] == buffer_q;
+      if (hit[p]) begin
+        hit_write  = WritePorts[p];
+        hit_offset = lanes_i[p].offset;
+        hit_data   = lanes_i[p].data;
       end
     end
   end
 
-  // the pool never sends two lanes to one bank in a cycle
+  // the pool never sends two ports to one bank in a cycle
   logic single_hit;
 
   assign single_hit = $countones(hit) <= 1;

@@ -162,6 +162,18 @@ module tb_buffer_pool
     return port;
   endfunction
 
+  // the load and drain ports present lane k to bank k
+  function automatic ppl_port_t in_bank_order(ppl_port_t port);
+    ppl_port_t ordered = '0;
+    ordered.buffer = port.buffer;
+    foreach (port.lanes[l]) begin
+      if (port.lanes[l].valid) begin
+        ordered.lanes[port.lanes[l].bank] = port.lanes[l];
+      end
+    end
+    return ordered;
+  endfunction
+
   // random traffic on owned buffers, random claims, releases while buffers are short
   function automatic command_t random_command();
     command_t c = idle_command();
@@ -230,7 +242,7 @@ module tb_buffer_pool
     drain_release_valid = c.drain_release >= 0;
     drain_release_buffer = BufferWidth'(c.drain_release);
     foreach (ports[p]) begin
-      ports[p] = c.ports[p];
+      ports[p] = (p == LoadWrite || p == DrainRead) ? in_bank_order(c.ports[p]) : c.ports[p];
     end
   endfunction
 
