@@ -17,8 +17,8 @@ synth:
 # layout unit by unit, each in its own work folder
 PNR_UNITS ?= ppl_job_queue ppl_dma ppl_regs ppl_plan ppl_completion \
 	ppl_buffer_pool_bank ppl_buffer_pool_reduced \
-	ppl_load_window ppl_load_map ppl_twiddle ppl_butterfly_cmul ppl_butterfly_kernel \
-	ppl_addr_gen ppl_drain_window ppl_drain_index
+	ppl_load_window_reduced ppl_load_map ppl_twiddle ppl_butterfly_cmul ppl_butterfly_kernel \
+	ppl_addr_gen ppl_drain_window_reduced ppl_drain_index
 PNR_WORK = $(abspath $(BUILD)/pnr/$(1))
 PNR_FLOW = $(MAKE) --no-print-directory -C $(call PNR_WORK,$(1)) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath syn/pnr/config.mk) PROJECT_ROOT=$(CURDIR) NUM_CORES=$(JOBS) \
@@ -37,13 +37,28 @@ $(foreach unit,$(PNR_PIN_BOUND),$(eval PNR_ARGS_$(unit) = CORE_UTILIZATION=20))
 # and the first partial products keep the rest.
 PNR_ARGS_ppl_butterfly_cmul += PNR_INPUT_SHARE=0.15
 
+# The twiddle tables are replicated per port in logic and are dense, and the detailed router
+# did not converge at 45 % and 0.60, so the unit gets a looser die.
+PNR_ARGS_ppl_twiddle = CORE_UTILIZATION=30 PLACE_DENSITY=0.45
+
+# Hold is repaired before detailed routing with no margin, and the routed kernel then missed
+# WC hold by 1.6 ps on one input, so its repair aims 15 ps above zero.
+PNR_ARGS_ppl_butterfly_kernel = HOLD_SLACK_MARGIN=15
+
 # The detailed router of the full pool needs more than the 24 GB of the machines here, so
 # PNR_UNITS holds one bank and a pool of 64 words a bank on fakeram_64x20 macros, which keeps
 # the crossbars and the read return of all four buffers. The full pool runs only by name.
-PNR_SPARE_UNITS = ppl_buffer_pool
+PNR_SPARE_UNITS = ppl_buffer_pool ppl_load_window ppl_drain_window
 # ports 0 and 2 write, as in the pool
 PNR_ARGS_ppl_buffer_pool_bank += VERILOG_TOP_PARAMS='WritePorts 5'
 PNR_ARGS_ppl_buffer_pool_reduced = $(PNR_ARGS_ppl_buffer_pool) VERILOG_TOP_PARAMS='Depth 64'
+
+# The load and drain windows are also too large to route here, so PNR_UNITS holds them at
+# 10 rows and 32 slots, which keep the bank pick, the crossbar and the retire logic.
+PNR_ARGS_ppl_load_window_reduced = VERILOG_TOP_PARAMS='Rows 10'
+PNR_ARGS_ppl_drain_window_reduced = VERILOG_TOP_PARAMS='Slots 32'
+# the load stage builds its window with 20 rows
+PNR_ARGS_ppl_load_window = VERILOG_TOP_PARAMS='Rows 20'
 
 .PHONY: pnr $(addprefix pnr-,$(PNR_UNITS) $(PNR_SPARE_UNITS))
 
