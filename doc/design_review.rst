@@ -117,3 +117,8 @@ The plan was reviewed before design work began by reviewers who had only the req
      - medium
      - The kernel registers its terms right after the tie correction and registers its lane sums. The butterfly latency stays at 10 cycles, because the first radix-2 level and the rotation sums share one stage and the store step moved into the butterfly's output stage.
      - ``make test-datapath``, ``perf`` (turnaround 14 cycles, throughput run 13,933 cycles), the kernel placed alone at +236.4 ps
+   * - 22
+     - Every one of the 32 banks of the buffer pool selected its offset and data from all four ports times eight lanes, so each of the roughly 1,600 request nets of the port registers fanned out to all 32 banks across the 96 macros. The detailed router passed 21 GB in its first iteration both at the full depth of 512 words a bank and at a reduced depth of 64 words a bank, with about 33,000 violations, and the pool could not be laid out.
+     - high
+     - The pool's port stage permutes the lanes of the two compute ports into bank order with a one-hot select per bank and registers them as before. The load and drain ports already present lane k to bank k, which the pool asserts. Bank k of buffer b chooses among the bank-k streams of the four ports by the buffer that each port selects, so a request net reaches four banks instead of 32. The drain's read return needs no select from bank to lane.
+     - ``make test-buffers-pool``, ``make test-top``, the buffer-ownership proof of ``make formal`` and the layout of the pool (``make pnr-ppl_buffer_pool``)

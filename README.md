@@ -148,8 +148,6 @@ A global placement of the whole top was not run. It is not needed for the unit-b
 - The layout is incomplete, so release 1.0 is not marked. Of the 15 units of `make pnr`, 10 have rows that finished clean, but only those of the registers, plan and address generator are of the current RTL. The other seven are of RTL from before the design-rule fixes and must be run again (see Layout). The butterfly kernel missed after two attempts: the second routed every net with no violation and closed setup at both corners, but missed WC hold by 1.6 ps on one input port. The twiddle unit missed after two attempts, its detailed router not converging (best figure +273.6 ps WC setup after global routing). The full buffer pool missed after three attempts (best figure +6.5 ps WC setup after global routing) and the reduced pool of 64 words a bank after two (best figure +179.8 ps after global routing), both on the detailed router's memory, which passed 21 GB in the first routing iteration of each. The load window (one attempt, stopped after global placement) and the drain window (not run) have not finished. No global placement of the whole top was run (`doc/synthesis.rst`), and `make synth` and `make gls` have not run on the current RTL.
 - Of the deliberate test bugs in `dv/mutants/mutants.tsv`, two rows are waived (m10 and m29), each with its reason in the table, and 8 are proved equivalent instead of being caught by a test (m15, m23, m26, m32, m34, m54, m58, m61). m47 and m59 add only out-of-range reads, which Verilator folds to zero, and m41 and m42 add only out-of-range writes, which Verilator drops while Yosys turns them into writes of an unknown value to element 0. These four are caught by the bounded proofs of `formal-data`, which leave every unknown value free, and not by a simulation. m41 and m42 were proved equivalent until the Winograd kernels took registered terms, after which eqy no longer could. m44 left the table when the descriptor queue's credit update was rewritten and its line went.
 - The top-level scoreboard keeps alternative readings (at most 32) where the specification leaves an order free: load bursts that several jobs could take, including jobs with identical inputs, and output bursts of jobs whose outputs share no word. An overflow can only fail a test. The most readings seen were 9 for loads (`overlap_inputs`) and 2 for outputs (`interleaved_outputs`). The engine drains in descriptor order, so the pairs of `interleaved_outputs` posted higher-first never compete for an AW and check only the placement, and no case places outputs at strides of 8 or more that interleave at odd-beat offsets. An interleaved AW is settled by the strobes of its data, so a strobe fault there may be reported against the other job of the pair. The engine never loaded the later of two twins first on the seeds run, so `twin_error` shows that order to the scoreboard through a replayed bus as well.
-- Since the kernel took registered terms, the eighth-turn rotation (`ppl_butterfly_rotate`) and stage 5 of the radix-5 kernel each add the result of another add or subtract in one stage (x + y of v = first - second, and A = a_1 + a_2). Yosys folds each into one carry-save sum, and the routed kernel closed setup with them at +147.1 ps WC, but they depart from one add per stage. A restructure that spreads each constant product over the sum keeps one add per stage at the same latency. It matched the present modules over 2,000,000 random cycles and in `make test-datapath`, and the rotation was also proved equivalent with z3 (the radix-5 proof timed out). It was not adopted, because it deepens the first multiplier stage from 51 to 74 gate levels in a generic Yosys mapping, deeper than the complex multiplier.
-- Two reviews of the RTL against the design rules found departures, and most are fixed: every register that steers a valid, ready, last, count, state, address, index or selection now has the asynchronous reset, control sums of three or more operands in `ppl_addr_gen`, `ppl_job_queue`, `ppl_job_queue_check` and `ppl_load_map` take one add per stage at unchanged latency, `ppl_dma_write` registers its lane offsets instead of multiplying by the split step, bare field widths are named, and `ppl_load_map`, the butterfly kernels and the drain window carry assertions. Every job's outputs, records, bus traffic and cycle counts were unchanged in the cases run for each change. Arithmetic that still departs from one add per stage was left as it is, and is listed here with its reason. `ppl_bank_map` sums five 3-bit digits modulo 8 in one stage, measured at 320.6 ps at the slow corner against 447.9 ps for a 16-bit add, and the whole map at 441.2 ps. Moving it would change the ports of the map and of `ppl_addr_gen` and the latency of three callers. The wrap count of `ppl_addr_gen` chains up to nine 3-bit increments ahead of its digit sum. 2-bit lane arithmetic in `ppl_dma_read` (a 2-bit by 2-bit product added to the lane phase), 3- to 5-bit sums in `ppl_plan_pkg`, `ppl_completion`, `ppl_load_window` and the pool's claim count, and the event popcounts of `ppl_butterfly` and `ppl_drain` are narrow index arithmetic. Wide sums in carry-save form ahead of one carry-propagate add remain in the second stage of `ppl_butterfly_cmul` (five operands at 36 bits), in the constant products of `ppl_butterfly_rotate` and `ppl_butterfly_scale`, and in the output conversion of `ppl_drain_convert` (three operands at 22 bits). `ppl_butterfly_operand` feeds a 6-bit negate through a shifter into a 37-bit compare, and the drain window feeds a 4-bit compare into a 64-bit one-hot increment. Each of these met timing in `make synth` of commit ecb6bd9, and the multiplier and kernel closed setup in their layouts, but they are departures from one add per stage. The changes to the registers make every layout row of an earlier commit, the synthesis figures and the gate-level run stale (see Layout).
 - The register-port meet checks are held to four hits of each exact meet cycle in `status_race`, `read_update` and `reset_cut`. In `ring_indices` the `ENABLE` write's B follows the doorbell's by two or three cycles, the closest that the one-write-at-a-time register slave allows, and its no-fetch check was seen to fail only on faults planted in the testbench, because the verifiers open no RTL body. Some unit count plans remain floors: the FIFO's words and the register block's responses depend on handshakes, and the compute testbench's gap and reset-phase checks on the design's accept timing. The descriptor-queue random jobs and the parts ranges and peaks are planned as the stimulus runs, so a loop cut short inside the posting or closing code would lower the plan with the count. A missing count line counts as no verdict for `make mutants`, not as a kill.
 - A `DRING_PROD` written back below a value it held one or two cycles earlier lets the queue fetch past the new value. The specification requires software to only advance `DRING_PROD`, and the queue's assertion `a_no_fetch_past_prod` stops a simulation that breaks that rule. Holding fetch decisions for two cycles after every doorbell write would remove the case, at the cost of delaying fetches while doorbells come every two cycles, and was not done.
 
