@@ -7,7 +7,7 @@ The block is synthesized with the stock OpenROAD flow in ``$FLOW_HOME`` for ASAP
 
    TMPDIR=/tmp make synth JOBS=4
 
-The flow runs in ``build/syn``, and ``syn/report.tcl`` then times the netlist ``1_synth.odb`` and writes ``build/syn/timing.txt``. The target fails if no worst slack is reported. Synthesis of the full design takes about 47 minutes of processor time and 1.6 GB, most of it in ABC on the butterfly, windows and bank crossbars. The last run shared the machine with a layout and the test suites and took 2 hours 19 minutes.
+The flow runs in ``build/syn``, and ``syn/report.tcl`` then times the netlist ``1_synth.odb`` and writes ``build/syn/timing.txt``. The target fails if no worst slack is reported. Synthesis of the full design takes about 42 minutes of processor time and 1.5 GB, most of it in ABC on the butterfly and the windows. The last run (commit 36a49f6) shared the machine with layouts and took 54 minutes.
 
 Constraints
 -----------
@@ -65,7 +65,7 @@ This method has these limits:
 Results
 -------
 
-The figures below belong to commit ecb6bd9. The later design-rule fixes added resets to control registers in most units and restructured a few control sums, and the design has not been synthesized since, so the cell counts and slack of the current RTL will differ a little. Worst setup slack at the slow corner is +249.3 ps with no failing endpoint. The netlist has 486,146 cells (45,638 flip-flops and 96 SRAM macros) and 90,329 um^2 of cell area, of which the macros take 28,090 um^2.
+The figures below belong to commit 36a49f6, whose RTL is the current one. Worst setup slack at the slow corner is +249.3 ps with no failing endpoint. The netlist has 460,320 cells (45,739 flip-flops and 96 SRAM macros) and 87,180 um^2 of cell area, of which the macros take 28,090 um^2.
 
 .. list-table::
    :header-rows: 1
@@ -77,83 +77,83 @@ The figures below belong to commit ecb6bd9. The later design-rule fixes added re
      - area (um^2)
    * - descriptor queue
      - ``u_job_queue``
-     - 15,882
-     - 2,903
-     - 2,312
+     - 16,508
+     - 2,912
+     - 2,390
    * - DMA
      - ``u_dma``
-     - 8,640
-     - 1,049
-     - 1,137
+     - 8,922
+     - 1,069
+     - 1,187
    * - load
      - ``u_load``
-     - 77,675
-     - 8,921
-     - 10,376
+     - 81,509
+     - 9,090
+     - 10,749
    * - load window
      - ``u_load/u_window``
-     - 56,051
+     - 57,260
      - 4,775
-     - 7,153
+     - 7,209
    * - load map
      - ``u_load/u_map``
-     - 15,636
-     - 2,940
-     - 2,353
+     - 17,324
+     - 3,109
+     - 2,602
    * - compute
      - ``u_compute``
-     - 210,297
-     - 18,303
-     - 27,354
+     - 212,255
+     - 18,297
+     - 27,431
    * - twiddle unit
      - ``u_compute/u_twiddle``
-     - 22,690
+     - 22,672
      - 345
-     - 2,381
+     - 2,356
    * - butterfly
      - ``u_compute/u_butterfly``
-     - 153,260
+     - 153,063
      - 10,498
-     - 19,668
+     - 19,639
    * - complex multipliers (8)
      - ``u_compute/u_butterfly/gen_cmul``
-     - 91,192
+     - 90,432
      - 2,976
-     - 11,004
+     - 10,931
    * - kernel
      - ``u_compute/u_butterfly/u_kernel``
-     - 45,854
+     - 45,706
      - 5,265
-     - 6,470
+     - 6,452
    * - drain
      - ``u_drain``
-     - 108,216
-     - 10,882
-     - 13,180
+     - 108,892
+     - 10,879
+     - 13,299
    * - drain window
      - ``u_drain/u_window``
-     - 63,144
+     - 63,550
      - 3,847
-     - 7,015
+     - 7,077
    * - buffer pool
      - ``u_buffer_pool``
-     - 56,363
-     - 1,824
-     - 34,659
+     - 22,560
+     - 1,736
+     - 30,772
    * - rest (registers, plan, completion, top level)
      - 
-     - 9,073
+     - 9,674
      - 1,756
-     - 1,311
+     - 1,351
 
-Compute is the largest unit by cells (43 %) and by logic area. The buffer pool has the largest area because it contains the macros.
+Compute is the largest unit by cells (46 %) and by logic area. The buffer pool has the largest area because it contains the macros.
 
 Cell count
 ~~~~~~~~~~
 
-The eight complex multipliers are the largest single item, at 91,192 cells (about 11,400 each, 19 % of the design). The load and drain windows follow with 56,051 and 63,144 cells, mostly multiplexers around their row storage. The bank crossbars take 56,267 cells. Of these, 32,672 are the address and write data multiplexers of the 32 banks and 23,595 are at the pool level (read return, port registers and the free list). The Winograd and radix-8 kernel takes 45,854 cells.
+The eight complex multipliers are the largest single item, at 90,432 cells (about 11,300 each, 20 % of the design). The load and drain windows follow with 57,260 and 63,550 cells, mostly multiplexers around their row storage. The buffer pool takes 22,560 cells besides its macros, down from 56,363 cells and 34,659 um^2 at commit ecb6bd9, before its crossbar was built by bank (30,772 um^2 now). Its 32 banks hold 2,656 cells of four-way selects, where the broadcast crossbar had 32,672 cells of address and write-data multiplexers. The Winograd and radix-8 kernel takes 45,706 cells.
 
-The twiddle tables are small by comparison. The fanin cones of the seven ports hold 22,372 cells.
+The twiddle tables are small by comparison. The fanin cones of the seven ports hold 22,387 cells.
 
 .. list-table::
    :header-rows: 1
@@ -163,20 +163,20 @@ The twiddle tables are small by comparison. The fanin cones of the seven ports h
      - cells per port
    * - 0, 1
      - 4,096, 729 and 125 points
-     - 4,656 to 4,657
+     - 4,616 to 4,661
    * - 2, 3
      - 4,096 and 125 points
-     - 2,868 to 2,873
+     - 2,864 to 2,916
    * - 4, 5, 6
      - 4,096 points
-     - 2,424 to 2,455
+     - 2,415 to 2,469
 
 The seven copies of the 4,096-point octant table therefore take about 17,000 cells (3.5 % of the design), the two 729-point tables about 1,800 cells each and the four 125-point tables about 400 cells each.
 
 Critical paths
 ~~~~~~~~~~~~~~
 
-The only endpoints with less than 400 ps of slack are in the complex multipliers. The worst paths run from the operand registers through a 26-level partial-product tree into the high partial sum registers (``y_c_high_q``, ``x_c_high_q``). The next groups end at the operand registers (419.1 ps from the compute stage), the drain's conversion and peak stage (443.1 ps from the drain window), the radix-5 kernel (473.6 ps) and the completion unit (480.9 ps from an input port).
+The only endpoints with less than 400 ps of slack are in the complex multipliers. The worst paths run from the twiddle registers of ``ppl_butterfly`` through a 27-level partial-product tree into the low partial sum registers (``x_d_low_q``), and the next ones into the high partial sums (``x_c_high_q``, 278.1 ps). The next groups end in the completion unit (420.5 ps from an input port), the DMA read and write sides (421.3 ps and 455.9 ps from input ports), the drain's conversion and peak stage (464.8 ps from the drain window), the radix-5 kernel (473.6 ps) and the kernel (484.5 ps). No endpoint of the buffer pool is within 500 ps of failing.
 
 Layout
 ------
