@@ -78,27 +78,27 @@ Outside CI, `make regress SEEDS=n COVERAGE=` runs every top-level test, or those
 | top-level tests on fresh seeds, 40 per test (commit 84f051e, before the known-failure match and the kernel's port registers) | 968 runs, 928 passed, 40 failed, every failure `stride_rate` on the known drain loss | no failure outside the known issues | `make regress SEEDS=40 COVERAGE=` |
 | line and branch coverage, unit and top-level suites merged | 99.3 % of lines, 99.5 % of branches | 90 % | `make coverage` |
 | cover points of the test plan | 336 of 336 bins hit | every bin | `make coverage` |
-| worst setup slack after synthesis, slow corner, 1,627.6 ps clock, before placement | +249.3 ps | 0 ps or more | `make synth` |
-| cells after synthesis, including 96 SRAM macros | 486,146 | none | `make synth` |
-| area after synthesis | 90,329 um^2 | none | `make synth` |
-| synthesized top started from X in Icarus: control outputs after reset | every one known (13 of 15 control output bits at X before reset), register read accepted in the first cycle after reset | every one known | `make gls` |
-| synthesized top, 15 jobs in three batches: 128- and 60-point jobs in both directions at strides 1 to 6 with one fenced, one ended by an R error and one rejected, four cut by a reset in mid-traffic, then a dynamic, a fixed-mode 128-point and an unscaled 24-point job | 11 records and 844 output samples bit-exact, the error records and their untouched outputs, every word of the cut jobs old or final, no word between samples written | bit-exact | `make gls` |
+| worst setup slack after synthesis, slow corner, 1,627.6 ps clock, before placement (commit 36a49f6) | +249.3 ps | 0 ps or more | `make synth` |
+| cells after synthesis, including 96 SRAM macros (commit 36a49f6) | 460,320 | none | `make synth` |
+| area after synthesis (commit 36a49f6) | 87,180 um^2 | none | `make synth` |
+| synthesized top of commit 36a49f6 started from X in Icarus: control outputs after reset | every one known (13 of 15 control output bits at X before reset), register read accepted in the first cycle after reset | every one known | `make gls` |
+| synthesized top of commit 36a49f6, 15 jobs in three batches: 128- and 60-point jobs in both directions at strides 1 to 6 with one fenced, one ended by an R error and one rejected, four cut by a reset in mid-traffic, then a dynamic, a fixed-mode 128-point and an unscaled 24-point job | 11 records and 844 output samples bit-exact, the error records and their untouched outputs, every word of the cut jobs old or final, no word between samples written | bit-exact | `make gls` |
 
-The synthesis and gate-level figures are from commit ecb6bd9, before the design-rule fixes that added resets to control registers in most units (see Known issues). Neither `make synth` nor `make gls` has run on the current RTL. `make gls` ran 72 cycles for the reset test and 2,023 for the job test. Its Icarus compile and both runs took 36 minutes 55 seconds in 5.3 GB on a machine shared with a layout and the CI run, with the job run at lowered priority for most of that time, so it runs outside CI. A run of 1,242 cycles on a quieter machine took 6 minutes 38 seconds. The Verilator route with Liberty cells was dropped after the flat 190 MB netlist passed 10.8 GB in Verilator. Cells and area per unit after synthesis (`make synth`, hierarchical, so small modules count in their parent):
+The synthesis and gate-level figures are from commit 36a49f6, whose RTL is the current one. `make synth` took 54 minutes of wall time and 1.5 GB. `make gls` on its netlist ran 72 cycles for the reset test and 2,023 for the job test. Its Icarus compile took about 3 minutes and the two runs about 20 minutes, in about 2 GB each, on a machine shared with layouts, so it runs outside CI. The Verilator route with Liberty cells was dropped after the flat 190 MB netlist passed 10.8 GB in Verilator. Cells and area per unit after synthesis (`make synth`, hierarchical, so small modules count in their parent):
 
 | unit | cells | area (um^2) |
 |---|---|---|
-| descriptor queue | 15,882 | 2,312 |
-| DMA | 8,640 | 1,137 |
-| load, with its 56,051-cell window | 77,675 | 10,376 |
-| compute, with twiddle unit and butterfly | 210,297 | 27,354 |
-| twiddle unit | 22,690 | 2,381 |
-| butterfly, with 91,192 cells in its eight complex multipliers | 153,260 | 19,668 |
-| drain, with its 63,144-cell window | 108,216 | 13,180 |
-| buffer pool, with 96 SRAM macros of 28,090 um^2 | 56,363 | 34,659 |
-| registers, plan, completion and top level | 9,073 | 1,311 |
+| descriptor queue | 16,508 | 2,391 |
+| DMA | 8,922 | 1,187 |
+| load, with its 57,260-cell window | 81,509 | 10,749 |
+| compute, with twiddle unit and butterfly | 212,255 | 27,431 |
+| twiddle unit | 22,672 | 2,356 |
+| butterfly, with 90,432 cells in its eight complex multipliers | 153,063 | 19,639 |
+| drain, with its 63,550-cell window | 108,892 | 13,299 |
+| buffer pool, with 96 SRAM macros of 28,090 um^2 | 22,560 | 30,772 |
+| registers, plan, completion and top level | 9,674 | 1,351 |
 
-The synthesis figures come from the stock OpenROAD flow with ideal clocks and no wires, and the asynchronous reset is left untimed until placement, so they are not sign-off figures. `doc/synthesis.rst` breaks cells and area down by unit. The compute stage is the largest unit (43 % of the cells), and its eight complex multipliers are the largest single item, ahead of the load and drain windows and the bank crossbars.
+The synthesis figures come from the stock OpenROAD flow with ideal clocks and no wires, and the asynchronous reset is left untimed until placement, so they are not sign-off figures. `doc/synthesis.rst` breaks cells and area down by unit. The compute stage is the largest unit (46 % of the cells), and its eight complex multipliers are the largest single item, ahead of the load and drain windows. Building the pool's crossbar by bank took the pool from 56,363 cells and 34,659 um^2 (commit ecb6bd9) to 22,560 cells and 30,772 um^2.
 
 ## Layout
 
