@@ -205,4 +205,4 @@ Logic that is not laid out is the glue of the parents: ``ppl_fft_top``, ``ppl_co
 Whole top
 ~~~~~~~~~
 
-A global placement of the whole top with estimated parasitics was not run, so no figure for it exists. It is not needed for the unit-by-unit layout, and its memory would crowd out the unit runs on a 24 GB machine. The top has about 484,000 cells, more than eight times the largest unit placed here (the load window, 56,051 cells).
+A global placement of the whole top with estimated parasitics was not run, so no figure for it exists. It is not needed for the unit-by-unit layout, and its memory would crowd out the unit runs on a 24 GB machine. The top has about 460,000 cells, more than eight times the largest unit placed here (the load window, 56,051 cells).
