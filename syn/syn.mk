@@ -51,6 +51,9 @@ PNR_ARGS_ppl_butterfly_kernel = HOLD_SLACK_MARGIN=15
 PNR_SPARE_UNITS = ppl_buffer_pool ppl_load_window ppl_drain_window
 # ports 0 and 2 write, as in the pool
 PNR_ARGS_ppl_buffer_pool_bank += VERILOG_TOP_PARAMS='WritePorts 5'
+# The bank's inputs reach the macro pins through one select, against a 50 ps macro hold time,
+# and the routed bank missed BC hold by 4.7 ps with no repair margin, so its repair aims 15 ps above zero.
+PNR_ARGS_ppl_buffer_pool_bank += HOLD_SLACK_MARGIN=15
 PNR_ARGS_ppl_buffer_pool_reduced = $(PNR_ARGS_ppl_buffer_pool) VERILOG_TOP_PARAMS='Depth 64'
 
 # The load and drain windows are also too large to route here, so PNR_UNITS holds them at
