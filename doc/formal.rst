@@ -297,7 +297,7 @@ Bank routing, the load peak and the Winograd kernels
 
 Three harnesses check data paths whose faults can hide behind an X. A select past the end of a packed array reads X by the language rules, but Verilator reads it as zero, so a fault that only adds such a read passes every simulation. A write past the end of an unpacked array is dropped by the language rules and by Verilator, while yosys turns it into a write of X to element 0. The proofs treat each X as a value the solver may choose freely in every cycle, which is how the synthesized logic can behave.
 
-``ppl_formal_pool_bank`` drives the four lane ports of one ``ppl_buffer_pool_bank`` from free inputs, with the writes on ports 0 and 2 as in ``ppl_buffer_pool``. The bank's buffer and bank number and a watched offset are captured while the reset is asserted and are free. The proof assumes that at most one valid lane addresses the bank in a cycle, which is the rule of the pool. The harness keeps the last word that a lane wrote to the watched offset. When a later lane of a read port reads that offset, the bank's read data in the next cycle must equal the kept word. Because the SRAM contents start free, this fails when a write lands on another offset, carries other data or is dropped, when a read writes, or when any other access disturbs the watched word. The SRAM is ``ppl_sram_sp`` as synthesized, 512 words of 40 bits built from the ``fakeram7_256x32`` and ``fakeram_512x8`` models in ``syn/macros``.
+``ppl_formal_pool_bank`` drives the bank-k requests of the four ports of one ``ppl_buffer_pool_bank`` and the four ports' buffers from free inputs, with the writes on ports 0 and 2 as in ``ppl_buffer_pool``. The bank's buffer and a watched offset are captured while the reset is asserted and are free. The proof assumes that at most one valid request names the bank's buffer in a cycle, which is the rule of the pool. The harness keeps the last word that a port wrote to the watched offset. When a later request of a read port reads that offset, the bank's read data in the next cycle must equal the kept word. Because the SRAM contents start free, this fails when a write lands on another offset, carries other data or is dropped, when a read writes, or when any other access disturbs the watched word. The SRAM is ``ppl_sram_sp`` as synthesized, 512 words of 40 bits built from the ``fakeram7_256x32`` and ``fakeram_512x8`` models in ``syn/macros``.
 
 ``ppl_formal_load_peak`` runs the whole ``ppl_load`` with the default configuration of two contexts. Nothing is abstracted. Jobs of 12 points are offered at free times with a free direction. The harness answers the read requests in order with three beats each, at free times and with free sample data, and the claim, request and loaded handshakes are free. Read errors and rejected jobs do not occur. For every job the harness forms the load peak P_(-1) of the specification (section "Dynamic scaling") from the beats it sent, with the words formed as in section "Load", so Q is negated exactly for an inverse job. At every loaded handshake all beats of the job must have been sent and ``loaded_o.peak`` must equal that value.
 
@@ -337,4 +337,4 @@ These proofs were shown to fail on the planted faults m59 and m47 of ``dv/mutant
 
 ``make -f dv/formal/data.mk formal-data`` runs the four tasks with two jobs and then the simulation, and ``make formal`` includes it. One task runs as ``make -f dv/formal/data.mk formal-data-load_peak``, and the simulation alone as ``formal-data-sim``. Logs and counterexamples go to ``build/formal-data``.
 
-The peak proof uses one size and no read errors, so the peak of a failed job and the load maps of larger sizes are left to ``make test-buffers-load``. The bank proof checks one bank alone, and the lane registers and read return of ``ppl_buffer_pool`` are left to ``make test-buffers-pool``. The kernel proof shows only that the sums depend on the inputs alone, and their values are left to ``make test-datapath``.
+The peak proof uses one size and no read errors, so the peak of a failed job and the load maps of larger sizes are left to ``make test-buffers-load``. The bank proof checks one bank alone, and the lane permutation, port registers and read return of ``ppl_buffer_pool`` are left to ``make test-buffers-pool``. The kernel proof shows only that the sums depend on the inputs alone, and their values are left to ``make test-datapath``.

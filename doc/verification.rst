@@ -37,7 +37,7 @@ Tests
      - the same traffic on the macro mapping that synthesis uses (``SYNTHESIS`` defined)
    * - ``test-buffers-pool``
      - unit
-     - ``ppl_buffer_pool`` claims, releases and lane ports on owned buffers with random traffic
+     - ``ppl_buffer_pool`` claims, releases and lane ports on owned buffers with random traffic, the compute lanes in random bank order and the load and drain lanes in bank order
    * - ``test-buffers-load``
      - unit
      - ``ppl_load`` with its map and window on jobs of every size, with read errors, and the load rate
