@@ -797,6 +797,7 @@ module tb_compute;
     job_c j;
     ppl_port_t port;
     int t;
+    int b;
     watch_t w;
     while (load_q.size() != 0) begin
       j = load_q.pop_front();
@@ -813,11 +814,13 @@ module tb_compute;
         for (int l = 0; l < NumLanes; l++) begin
           t = 8 * k + l;
           if (t >= j.n) continue;
-          port.lanes[l].valid  = 1'b1;
-          port.lanes[l].bank   = bank_of(j, t);
-          port.lanes[l].offset = OffsetWidth'(t >> 3);
-          port.lanes[l].data.i = WordWidth'(j.a_i[t]);
-          port.lanes[l].data.q = WordWidth'(j.a_q[t]);
+          // the load and drain ports present lane k to bank k
+          b = int'(bank_of(j, t));
+          port.lanes[b].valid = 1'b1;
+          port.lanes[b].bank = bank_of(j, t);
+          port.lanes[b].offset = OffsetWidth'(t >> 3);
+          port.lanes[b].data.i = WordWidth'(j.a_i[t]);
+          port.lanes[b].data.q = WordWidth'(j.a_q[t]);
         end
         load_write <= port;
         @(posedge clk);
@@ -853,6 +856,7 @@ module tb_compute;
     int issued;
     int got;
     int k;
+    int b;
     int wrong;
     longint wi, wq;
     while (drained < drain_target) begin
@@ -896,9 +900,10 @@ module tb_compute;
           port.buffer = result.buffer;
           for (int l = 0; l < NumLanes; l++) begin
             if (8 * issued + l >= j.n) continue;
-            port.lanes[l].valid  = 1'b1;
-            port.lanes[l].bank   = bank_of(j, 8 * issued + l);
-            port.lanes[l].offset = OffsetWidth'(issued);
+            b = int'(bank_of(j, 8 * issued + l));
+            port.lanes[b].valid = 1'b1;
+            port.lanes[b].bank = bank_of(j, 8 * issued + l);
+            port.lanes[b].offset = OffsetWidth'(issued);
           end
           pending.push_back(issued);
           issued++;
@@ -910,8 +915,9 @@ module tb_compute;
           got++;
           for (int l = 0; l < NumLanes; l++) begin
             if (8 * k + l >= j.n) continue;
-            wi = longint'(drain_rdata.data[l].i);
-            wq = longint'(drain_rdata.data[l].q);
+            b  = int'(bank_of(j, 8 * k + l));
+            wi = longint'(drain_rdata.data[b].i);
+            wq = longint'(drain_rdata.data[b].q);
             if (wi != j.out_i[8*k+l] || wq != j.out_q[8*k+l]) begin
               if (wrong < 4) begin
                 $display("  job %0d word %0d is (%0d, %0d), expected (%0d, %0d)", j.id, 8 * k + l,
