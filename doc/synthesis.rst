@@ -187,16 +187,16 @@ The synthesized top is far beyond what the machines here can place and route in 
 
    TMPDIR=/tmp make pnr-ppl_regs JOBS=8
 
-A unit's die is sized from its cell area at 45 % utilization. Modules with wide struct ports and little logic (``ppl_plan``, ``ppl_regs``, ``ppl_completion``, ``ppl_butterfly_cmul``) use 20 % so that the die edge holds their pins, and the buffer pool uses 25 % and a placement density of 0.45 to leave channels between its 96 macros. Its global placement runs without routability inflation, which kept reverting between the macro rows. The detailed router of the full buffer pool needs more memory than a 24 GB machine gives it. Its first two runs shared the machine with other layouts and were stopped by the kernel at 18 GB, one tenth of the way through the first iteration. The third ran with eight router threads. Track assignment alone took it to 21 GB, and the kernel stopped it at 24.4 GB, with nothing else running on the machine, one fifth of the way through the first iteration, after global routing had again closed with +6.5 ps. Fewer threads would not have saved enough, because the memory before the first routing worker was already 21 GB. The pool is therefore laid out in two smaller pieces from the same config and SDC. ``ppl_buffer_pool_bank`` is one bank with its three macros and its port selection, at 20 % utilization because its four 8-lane ports need 1,750 pins. ``ppl_buffer_pool_reduced`` is ``ppl_buffer_pool`` with ``Depth`` set to 64 words a bank (``VERILOG_TOP_PARAMS``), so each bank is two ``fakeram_64x20`` macros side by side. It keeps the free list, the port registers, the crossbars of all 32 banks and the read return of all four buffers, and differs from the full pool only in the offset width at each bank and in the macros. The full pool stays available as ``make pnr-ppl_buffer_pool`` but is not part of ``PNR_UNITS``. The reduced pool (48,669 cells after synthesis and 64 macros, 26.6 % utilization) closed global routing with +179.8 ps at WC, but its detailed router also ran out of memory. With eight threads it was killed by the kernel at 22.5 GB, 70 % of the way through its first iteration with 32,858 violations. Resumed from the same global routing with four threads and nothing else running, it reached 21.4 GB at the same point and was stopped there for time. In both runs the memory grew with the routed fraction of the die at about the same rate, so the thread count was not what set it. A lower utilization, which would thin the crossbar wiring around the macros, was not tried. ``syn/pnr/pdn.tcl`` is the platform's power grid with its M5 straps at half the pitch, because the 4.18 um wide ``fakeram_512x8`` otherwise falls between two straps wherever the macro placer puts it.
+A unit's die is sized from its cell area at 45 % utilization. Modules with wide struct ports and little logic (``ppl_plan``, ``ppl_regs``, ``ppl_completion``, ``ppl_butterfly_cmul``) use 20 % so that the die edge holds their pins, and the buffer pool uses 25 % and a placement density of 0.45 to leave channels between its 96 macros. Its global placement runs without routability inflation, which kept reverting between the macro rows. The buffer pool does not fit the detailed router of a 24 GB machine, at full or at reduced depth. With the broadcast crossbar, in which every bank selected from all four ports times eight lanes, track assignment alone took the full pool to 21 GB, and the reduced pool reached 21 to 22 GB at 70 % of the first iteration with 32,858 violations. With the bank-order crossbar the full pool synthesizes to 24,289 cells and closes global routing with no overflow and +43.2 ps at WC, and its track assignment peaks at 3.2 GB. Its detailed router then grows with the routed fraction of the die, to 14.3 GB at 10 % of the first iteration with 0 violations (six threads), and it was stopped at 20.2 GB. The reduced pool of 64 words a bank (21,739 cells, ``VERILOG_TOP_PARAMS`` sets ``Depth``, each bank on two ``fakeram_64x20`` macros) closes global routing with +212.4 ps and reached 9.4 GB at 20 % with 0 violations (eight threads), about 0.4 GB per percent. It keeps the free list, the port stage, the crossbar and the read return of all 32 banks, and differs from the full pool only in the offset width at each bank and in the macros. ``ppl_buffer_pool_bank`` is one bank with its three macros and its four-way select, at 20 % utilization. Its inputs reach the macro pins through that one select, against a library hold time of 50 ps at the macro, so its hold repair runs with a margin of 15 ps (``HOLD_SLACK_MARGIN``). Without it the routed bank missed BC hold by 4.7 ps. The load and drain windows are laid out at 10 rows (28,968 cells) and 32 slots (34,033 cells), which keep their bank pick, crossbar and retire logic. The full pool and the full windows stay available as ``make pnr-ppl_buffer_pool``, ``make pnr-ppl_load_window`` (20 rows, as in ``ppl_load``) and ``make pnr-ppl_drain_window`` but are not part of ``PNR_UNITS``. ``syn/pnr/pdn.tcl`` is the platform's power grid with its M5 straps at half the pitch, because the 4.18 um wide ``fakeram_512x8`` otherwise falls between two straps wherever the macro placer puts it.
 
 Unit constraints
 ~~~~~~~~~~~~~~~~
 
 Every unit runs at 614.4 MHz (1,627.6 ps) at the WC and BC corners, with 30 ps of setup and 10 ps of hold uncertainty. Every input and output has a maximum delay of 35 % of the period (569.7 ps) and a minimum delay of 15 ps, the clock-to-q of a neighbour's register at the fast corner. A path that crosses a unit boundary therefore keeps 65 % of the period inside the unit. The exception is ``ppl_butterfly_cmul``, whose inputs are driven by registers of ``ppl_butterfly`` through at most two gates, so they carry 15 % of the period (``PNR_INPUT_SHARE`` in ``syn/syn.mk``). With 35 % its first partial products missed the slow corner by 207 ps after routing (``make pnr-ppl_butterfly_cmul``). Units whose ports are registered meet this with room to spare, and a combinational port path must fit its share. The delays are given against the clock pin of one register of the unit (``-reference_pin``), because a neighbour's registers sit on the same clock tree. After clock tree synthesis the port delays then carry the unit's own insertion delay. Against the ideal edge every registered input became a hold violation of about the insertion delay, which the hold repair could not buffer away.
 
-The butterfly kernel's worst paths ran through its ports. Placed alone with estimated parasitics at the WC corner (the flow's ``place`` target with the unit config of ``make pnr-ppl_butterfly_kernel``), the kernel before its port registers read -81.0 ps from the input ``exact_i[2]`` through the tie correction of the twiddle products, the radix selection and the 21-bit first-level add into ``v_q``, and -45.7 ps from the last level register through a 24-bit add and the output radix selection to ``sum_re_o``. Its first global routing had read -35.4 ps. The kernel now registers its terms right after the tie correction and registers its lane sums, at unchanged butterfly latency, because the first radix-2 level and the eighth-turn rotation sums now share stage 5 and the store step moved into the output stage of ``ppl_butterfly``. The same placement then reads +236.4 ps at WC, from ``radix_term_q`` into ``u_q``, and every port path has more than 800 ps. The second layout of the kernel, with its port registers, routed every net with no router violation and closed setup at both corners (+147.1 ps WC, +894.7 ps BC) and hold at BC (+0.7 ps), but missed hold at WC by 1.6 ps. The failing path runs from the input ``term_im_i[61]`` through its input buffer into ``gen_radix3[1].leg_im[21]``. The port's minimum delay is referred to a register on another clock leaf, whose insertion delay is 10 ps shorter than that of the capturing register, and the hold repair of the flow, which runs before detailed routing with no margin, left the path 1.6 ps short once it was routed. A hold margin for the repair (``HOLD_SLACK_MARGIN``) was not tried, because this was the kernel's second attempt.
+The butterfly kernel's worst paths ran through its ports. Placed alone with estimated parasitics at the WC corner (the flow's ``place`` target with the unit config of ``make pnr-ppl_butterfly_kernel``), the kernel before its port registers read -81.0 ps from the input ``exact_i[2]`` through the tie correction of the twiddle products, the radix selection and the 21-bit first-level add into ``v_q``, and -45.7 ps from the last level register through a 24-bit add and the output radix selection to ``sum_re_o``. Its first global routing had read -35.4 ps. The kernel now registers its terms right after the tie correction and registers its lane sums, at unchanged butterfly latency, because the first radix-2 level and the eighth-turn rotation sums now share stage 5 and the store step moved into the output stage of ``ppl_butterfly``. The same placement then reads +236.4 ps at WC, from ``radix_term_q`` into ``u_q``, and every port path has more than 800 ps. The second layout of the kernel, with its port registers, routed every net with no router violation and closed setup at both corners (+147.1 ps WC, +894.7 ps BC) and hold at BC (+0.7 ps), but missed hold at WC by 1.6 ps. The failing path runs from the input ``term_im_i[61]`` through its input buffer into ``gen_radix3[1].leg_im[21]``. The port's minimum delay is referred to a register on another clock leaf, whose insertion delay is 10 ps shorter than that of the capturing register, and the hold repair of the flow, which runs before detailed routing with no margin, left the path 1.6 ps short once it was routed. The kernel's unit config now gives the repair a margin of 15 ps (``HOLD_SLACK_MARGIN``), so that it pads past zero. A run with it has not been made.
 
-The twiddle unit (22,580 cells at 43 % utilization) closed global routing with +273.6 ps at WC in both of its attempts, but its detailed router did not converge in either. The second attempt, with four router threads, still had 15,947 violations after its first iteration and 14,702 part way through its second when it was stopped. Its seven ports hold small tables behind wide multiplexers, and a lower utilization or placement density for this unit was not tried.
+The twiddle unit (22,580 cells at 43 % utilization) closed global routing with +273.6 ps at WC in both of its attempts, but its detailed router did not converge in either. The second attempt, with four router threads, still had 15,947 violations after its first iteration and 14,702 part way through its second when it was stopped. Its seven ports hold small tables behind wide multiplexers, so the unit now runs at 30 % utilization and a placement density of 0.45. At those settings it closed global routing with +257.3 ps at WC, and its detailed router had 2,857 violations at 30 % of the first iteration when it was stopped, so convergence is still open.
 
 ``rst_ni`` is timed like any other input here, so its recovery and removal checks are part of every unit's slack. The synthesis SDC of the whole top leaves the reset untimed, because there its net is unbuffered.
 

@@ -52,7 +52,7 @@ make -j4 --output-sync=target lint elab formal coverage
 make mutants MUTANT_JOBS=6
 ```
 
-These are the commands that CI runs through `.ci/run`. On a clean clone with an empty HOME, `.ci/run` took 27 minutes 18 seconds on an eight-core machine with nothing else running (commit d416960), within the half hour that CI aims at. With the cases, count plans and proofs added since, it took 27 minutes 24 seconds (commit bb83d28) on the same machine, beside layouts of small units running at the lowest priority and a rerun of eight deliberate test bugs. `make coverage` runs `make test` with coverage instrumentation and then merges and checks the data, so the suite runs once. `make test` runs the unit testbenches under `dv/unit/`, the reference model's self-check, every top-level test with its fixed seed, including the throughput and small-job measurements of the `perf` test, and the accuracy run. The testbench is constrained-random, and its `randomize()` calls need the z3 solver. `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and their simulation. `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks that its test fails, or proves it equivalent, either because both copies elaborate to an identical netlist or with eqy. `doc/verification.rst` is the test plan.
+These are the commands that CI runs through `.ci/run`. On a clean clone with an empty HOME, `.ci/run` took 27 minutes 18 seconds on an eight-core machine with nothing else running (commit d416960), within the half hour that CI aims at. On commit 0bcdd3f it took 33 minutes 14 seconds on the same machine, beside three layouts and their detailed routers, so that figure is not a measurement on an idle machine. `make coverage` runs `make test` with coverage instrumentation and then merges and checks the data, so the suite runs once. `make test` runs the unit testbenches under `dv/unit/`, the reference model's self-check, every top-level test with its fixed seed, including the throughput and small-job measurements of the `perf` test, and the accuracy run. The testbench is constrained-random, and its `randomize()` calls need the z3 solver. `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and their simulation. `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks that its test fails, or proves it equivalent, either because both copies elaborate to an identical netlist or with eqy. `doc/verification.rst` is the test plan.
 
 Outside CI, `make regress SEEDS=n COVERAGE=` runs every top-level test, or those named in `REGRESS_TESTS`, on n fresh seeds without coverage instrumentation, `make synth` synthesizes the whole top, `make pnr` lays out each unit of `PNR_UNITS` (`make pnr-<module>` one of them, `make pnr-table` the table below) and `make gls` runs the synthesized netlist (`make gls-rtl` runs the same testbench on the RTL in Verilator). Other targets are `make accuracy` and `make accuracy-model`. Every target writes under `build`, or under the folder given as `BUILD=<dir>` on the make command line.
 
@@ -102,38 +102,39 @@ The synthesis figures come from the stock OpenROAD flow with ideal clocks and no
 
 ## Layout
 
-`make pnr` takes each unit of `PNR_UNITS` through the stock OpenROAD flow on ASAP7 as the top of its own die, from one config and one SDC (`syn/pnr`), at 614.4 MHz at the WC and BC corners, with a maximum and a minimum delay on every port (`doc/synthesis.rst`). The table is `make pnr-table` over the units whose runs finished. The registers and plan were laid out from commit 10a3a1b, whose RTL is the current one, and the address generator from commit d561a74, which differs from the current RTL only in width names of the packages, with the same values. The other seven rows are from earlier RTL: the completion stage from commit 82b48cb, the DMA, drain index and complex multiplier from commit 807b817, the job queue and load map from commit 6e788f0 and the pool bank from commit b2a211c. The design-rule fixes have since given resets to control registers in each of these seven units, and the job queue, load map and DMA changed some control sums into registered ones, so these seven rows must be run again. Runs of them on the new RTL were started twice and stopped, first to leave the memory to the detailed router of the reduced buffer pool and then to land. Slack is in ps, and a runtime is the wall time of the last flow invocation on a machine shared with the test suites and other layouts.
+`make pnr` takes each unit of `PNR_UNITS` through the stock OpenROAD flow on ASAP7 as the top of its own die, from one config and one SDC (`syn/pnr`), at 614.4 MHz at the WC and BC corners, with a maximum and a minimum delay on every port (`doc/synthesis.rst`). The table is `make pnr-table` over the units whose runs finished, with the commit each was run from. Every row is of the current RTL of its unit. Since commit 10a3a1b only the buffer pool's two files have changed in `rtl/`, and the address generator's commit d561a74 differs from the current RTL only in width names of the packages, with the same values. Slack is in ps. A runtime is the wall time of the last flow invocation, on a machine shared with other layouts and the test suites, and the peak memory is that of its largest process. The small units of this table ran with three router threads, the pool bank with two.
 
-| unit | cells | area (um^2) | utilization | WC setup | WC hold | BC setup | BC hold | unrouted nets | DRC | runtime | peak memory |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| ppl_regs | 1867 | 231.9 | 22.8 % | 262.9 | 2.1 | 346.2 | 2.8 | 0 | 0 | 51:09.36 | 1.7 GB |
-| ppl_addr_gen | 4352 | 552.9 | 49.9 % | 207.8 | 3.8 | 654.5 | 2.9 | 0 | 0 | 1:13:38 | 1.9 GB |
-| ppl_plan | 3427 | 403.9 | 24.1 % | 275.2 | 1.1 | 372.2 | 8.0 | 0 | 0 | 55:51.84 | 1.9 GB |
-| ppl_completion | 6174 | 864.7 | 21.2 % | 222.1 | 17.1 | 350.4 | 7.3 | 0 | 0 | 56:33.26 | 3.3 GB |
-| ppl_dma | 8946 | 1170.2 | 48.2 % | 190.7 | 3.2 | 348.9 | 4.7 | 0 | 0 | 58:47.62 | 3.1 GB |
-| ppl_drain_index | 9713 | 1395.9 | 45.8 % | 161.6 | 10.4 | 631.6 | 6.1 | 0 | 0 | 50:30.26 | 6.2 GB |
-| ppl_butterfly_cmul | 10982 | 1355.5 | 20.5 % | 32.3 | 16.4 | 724.6 | 7.4 | 0 | 0 | 48:07.92 | 4.7 GB |
-| ppl_buffer_pool_bank | 2100 | 1072.5 | 21.7 % | 186.5 | 72.9 | 599.5 | 17.3 | 0 | 0 | 26:06.28 | 2.9 GB |
-| ppl_job_queue | 15597 | 2346.6 | 45.8 % | 299.5 | 5.9 | 684.3 | 5.7 | 0 | 0 | 50:26.07 | 5.5 GB |
-| ppl_load_map | 12336 | 1849.8 | 46.1 % | 131.4 | 1.9 | 616.3 | 4.7 | 0 | 0 | 52:57.53 | 4.7 GB |
-The complex multiplier missed the slow corner by 207.3 ps in its first attempt, with its inputs given 35 % of the period like every other port. They are driven by registers of `ppl_butterfly` through at most two gates, and with 15 % for them (`PNR_INPUT_SHARE` in `syn/syn.mk`) the second attempt closed with +32.3 ps, so the row above is that attempt. The inputs of the multiplier are still driven that way in the current RTL.
+| unit | cells | area (um^2) | utilization | WC setup | WC hold | BC setup | BC hold | unrouted nets | DRC | runtime | peak memory | commit |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| ppl_regs | 1867 | 231.9 | 22.8 % | 262.9 | 2.1 | 346.2 | 2.8 | 0 | 0 | 51:09.36 | 1.7 GB | 10a3a1b |
+| ppl_addr_gen | 4352 | 552.9 | 49.9 % | 207.8 | 3.8 | 654.5 | 2.9 | 0 | 0 | 1:13:38 | 1.9 GB | d561a74 |
+| ppl_plan | 3427 | 403.9 | 24.1 % | 275.2 | 1.1 | 372.2 | 8.0 | 0 | 0 | 55:51.84 | 1.9 GB | 10a3a1b |
+| ppl_completion | 6057 | 857.4 | 21.2 % | 95.1 | 7.0 | 342.8 | 6.4 | 0 | 0 | 46:19.20 | 3.6 GB | 9fcacaa |
+| ppl_dma | 9795 | 1256.5 | 48.2 % | 197.7 | 8.1 | 340.2 | 4.9 | 0 | 0 | 1:06:13 | 3.6 GB | 9fcacaa |
+| ppl_drain_index | 10905 | 1486.6 | 47.4 % | 208.9 | 13.2 | 648.3 | 3.8 | 0 | 0 | 1:16:51 | 3.9 GB | 05b1d07 |
+| ppl_butterfly_cmul | 10739 | 1326.5 | 20.3 % | 50.3 | 22.6 | 723.5 | 7.1 | 0 | 0 | 59:45.56 | 4.9 GB | 9fcacaa |
+| ppl_buffer_pool_bank | 499 | 922.9 | 20.7 % | 549.1 | 33.8 | 752.4 | 9.8 | 0 | 0 | 19:03.61 | 1.9 GB | d6e8395 |
+| ppl_job_queue | 17674 | 2489.3 | 46.8 % | 229.4 | 0.0 | 662.1 | 1.8 | 0 | 0 | 1:20:50 | 5.8 GB | 05b1d07 |
+| ppl_load_map | 15752 | 2131.1 | 48.3 % | 55.5 | 4.8 | 568.8 | 2.5 | 0 | 0 | 1:04:41 | 5.2 GB | 05b1d07 |
 
-The pool bank's runtime covers detailed routing and the stages after it, which were resumed after a stop. The stages before took 11 minutes 54 seconds.
-The job queue's second attempt was stopped in detailed routing to leave the machine to the buffer pool and then resumed from its global routing, so its runtime covers detailed routing and the stages after it. The stages before took about 28 minutes.
+The complex multiplier's inputs get 15 % of the period instead of 35 % (`PNR_INPUT_SHARE` in `syn/syn.mk`), because they are driven by registers of `ppl_butterfly` through at most two gates, which the current RTL still does. With 35 % an earlier attempt missed the slow corner by 207.3 ps.
 
-The full buffer pool (52,701 cells with 96 macros) missed after three attempts and is no longer in `PNR_UNITS`. Its best figure is +6.5 ps WC setup after global routing, reached in the second and third attempts (25 % utilization, density 0.45, no routability inflation). The first two detailed routings shared the machine with other layouts and were killed for memory at 18 GB. The third ran with eight router threads. It reached 21 GB in track assignment before any routing worker started and was killed by the kernel at 24.4 GB, one fifth of the way through its first iteration, with nothing else running on the machine. The pool is therefore laid out as one bank with its macros and port selection (`ppl_buffer_pool_bank`, the row above) and as a reduced pool of 64 words a bank on two `fakeram_64x20` macros each (`ppl_buffer_pool_reduced`), which keeps the free list, the port registers, the crossbars of all 32 banks and the read return of all four buffers. The full pool of 512 words a bank was not laid out.
+The pool bank now receives only the bank-k request of each port, so its inputs reach the macro pins through one four-way select. Routed with no hold margin (commit 9fcacaa), it missed BC hold by 4.7 ps on an input into the write data of a `fakeram7_256x32`, whose library hold time is 50 ps, against the SDC's 15 ps minimum input delay. With `HOLD_SLACK_MARGIN=15` for this unit alone the repair pads those inputs, and the row above is that run.
 
-The other units missed after two attempts or have not finished:
+The detailed routers of the job queue and the load map were killed for memory while the full pool routed beside them, and both were resumed from their global routing. Their runtime and peak memory therefore cover detailed routing and the stages after it, and the stages before took 26 and 23 minutes. The job queue's WC hold slack is +0.02 ps, which the table rounds to 0.0.
+
+The full buffer pool missed and the reduced pool was stopped on the detailed router's memory, and the other units below missed after two attempts or have not finished:
 
 | unit | attempts | best figure | what stopped it |
 |---|---|---|---|
-| ppl_buffer_pool_reduced (48,669 cells after synthesis with 64 macros, 10,102 um^2, 26.6 % after global routing) | 2, missed | +179.8 ps WC setup after global routing (commit e8a4d7d, before the pool's registers were given resets) | the detailed router needs more memory than the machine has. The first attempt (eight router threads) was killed by the kernel at 22.5 GB, 70 % of the way through its first iteration with 32,858 violations, while six small layouts and test builds beside it were held. The second resumed from the first's global routing with four router threads and nothing else running. It reached 21.4 GB and the same 70 % and 32,858 violations after 50 minutes of routing, and was stopped there because the time for this layout had run out, so fewer threads did not lower the memory. A lower utilization or placement density was not tried. |
-| ppl_butterfly_kernel (44,796 cells, 6,510.5 um^2, 45.9 %) | 2, missed | routed with 0 unrouted nets and 0 DRC: WC setup +147.1, WC hold -1.6, BC setup +894.7, BC hold +0.7 (2:20:13, 15.1 GB, from commit ecb6bd9, whose kernel logic is the current one, its assertions aside) | the first attempt's detailed router was killed for memory at 13 GB beside other layouts, and its failing setup paths through the ports were fixed in the RTL at unchanged latency. The second attempt misses hold at WC by 1.6 ps on the input `term_im_i[61]`, whose minimum delay is referred to a register on a clock leaf 10 ps earlier than the capturing one (`doc/synthesis.rst`). |
-| ppl_twiddle (22,580 cells) | 2, missed | +273.6 ps WC setup after global routing, in both attempts (commit ecb6bd9, before its address and table selects were given resets) | the detailed router did not converge in either. The first was paused to leave memory to other layouts and its figures were taken while it still ran. The second ran with four threads, held stopped for 50 minutes while the kernel routed, and had 15,947 violations after its first iteration and 14,702 part way through its second when it was stopped after about an hour of routing, because the time for this layout had run out (commit ecb6bd9). A lower utilization or placement density was not tried. |
-| ppl_load_window (56,051 cells) | 1 | none | stopped after global placement to leave memory for the buffer pool |
-| ppl_drain_window (62,289 cells) | 0 | none | not run |
+| ppl_buffer_pool (24,289 cells after synthesis with 96 macros, 33,684 um^2, 27 % after global routing) | 3 with the broadcast crossbar, 2 with the bank-order crossbar, missed | +43.2 ps WC setup after global routing with no overflow, 1.39 m of wire (commit 36a49f6) | the detailed router needs more memory than the machine has. Its memory rises with the routed fraction of the die. With the bank-order crossbar the first attempt (eight router threads) was killed by the kernel at 12.2 GB before 10 % of its first iteration, because three small layouts and the gate-level run were beside it. The second was resumed from the same global routing with six threads. The machine ran out of memory once more while the load map's detailed router was still beside it, and the kernel killed that router instead. The pool had 0 violations at 10 % of the first iteration at 14.3 GB, and it was stopped at 20.2 GB after 11 minutes of routing, with only the gate-level run (2 GB) left beside it, to keep that run alive. The broadcast crossbar's three attempts had reached 21 GB in track assignment. |
+| ppl_buffer_pool_reduced (21,739 cells after synthesis with 64 macros, 6,981 um^2, 27 % after global routing) | 2 with the broadcast crossbar, 1 with the bank-order crossbar | +212.4 ps WC setup after global routing with no overflow, 0.49 m of wire (commit 9fcacaa) | with the bank-order crossbar and eight router threads its detailed router had 0 violations at 10 % and at 20 % of the first iteration, at 5.5 GB and 9.4 GB. It was held whenever the small layouts beside it needed the memory, and stopped at 10.9 GB to leave the machine to the CI run before landing. The memory rose by about 0.4 GB per percent routed, so the whole first iteration would need more than the machine has unless it levels off. The broadcast crossbar's two attempts reached 21.4 GB and 22.5 GB at 70 % of the first iteration with 32,858 violations. |
+| ppl_butterfly_kernel (44,796 cells, 6,510.5 um^2, 45.9 %) | 2, missed | routed with 0 unrouted nets and 0 DRC: WC setup +147.1, WC hold -1.6, BC setup +894.7, BC hold +0.7 (2:20:13, 15.1 GB, from commit ecb6bd9, whose kernel logic is the current one, its assertions aside) | the first attempt's detailed router was killed for memory at 13 GB beside other layouts, and its failing setup paths through the ports were fixed in the RTL at unchanged latency. The second attempt misses hold at WC by 1.6 ps on the input `term_im_i[61]`, whose minimum delay is referred to a register on a clock leaf 10 ps earlier than the capturing one (`doc/synthesis.rst`). A third run with `HOLD_SLACK_MARGIN=15` for this unit (now in `syn/syn.mk`) has not been made, because its detailed router needs about 15 GB and could not share the machine with the pool. |
+| ppl_twiddle (22,580 cells) | 2, missed, and a third stopped in detailed routing | +273.6 ps WC setup after global routing in the first two attempts (commit ecb6bd9, before its address and table selects were given resets), +257.3 ps in the third at 29 % utilization (commit 45bb4bb) | the detailed router did not converge in the first two at 45 % utilization and a density of 0.60. The second had 15,947 violations after its first iteration and 14,702 part way through its second. The third, at 30 % and 0.45 (`syn/syn.mk`) with three router threads, had 2,857 violations at 30 % of its first iteration after 17.5 minutes of routing, at 5.3 GB, when it was stopped to land. It had been stopped once before in global routing to leave the memory to the pool and was resumed from its clock tree. |
+| ppl_load_window_reduced (10 rows, 28,968 cells after synthesis) | 1, stopped | none | started on commit 44344c7 beside the CI run and two layouts, and stopped in global placement to land. The full window of 20 rows (about 57,000 cells) was stopped after global placement in an earlier attempt. |
+| ppl_drain_window_reduced (32 slots, 34,033 cells after synthesis) | 0 | none | not run |
 
-A global placement of the whole top was not run. It is not needed for the unit-by-unit layout, and its memory would crowd out the unit runs. The parents' own glue (`ppl_fft_top`, `ppl_compute`, `ppl_butterfly`, `ppl_load`, `ppl_drain` and the modules they flatten) is not laid out, and its slack is the one from `make synth`.
+The full pool and the full windows are not in `PNR_UNITS` and run only by name (`make pnr-ppl_buffer_pool`, `make pnr-ppl_load_window`, `make pnr-ppl_drain_window`). The reduced units keep all their logic at a smaller size: the reduced pool has 64 words a bank on two `fakeram_64x20` macros, with the free list, the port stage, the crossbar and the read return of all 32 banks, and the reduced windows keep their bank pick, crossbar and retire logic with fewer rows or slots. A global placement of the whole top was not run. It is not needed for the unit-by-unit layout, and its memory would crowd out the unit runs. The parents' own glue (`ppl_fft_top`, `ppl_compute`, `ppl_butterfly`, `ppl_load`, `ppl_drain` and the modules they flatten) is not laid out, and its slack is the one from `make synth`.
 
 ## Known issues
 
@@ -145,7 +146,7 @@ A global placement of the whole top was not run. It is not needed for the unit-b
 - The SymbiYosys proofs are bounded, except the buffer-pool ownership proof, which is by induction. Stalls in the load and drain maps are proved at 12 and 36 points only, the DMA proofs use reduced configurations, the progress bounds hold for a bus that answers within one or two cycles, and compute and drain are abstracted in the order proofs (`doc/formal.rst`).
 - The reference model's self-check allows 2 lsb instead of 1 lsb on full-scale DC and alternating-sign inputs at precoding sizes, and 1.25 lsb rms instead of 1.0 on impulses. The tighter bounds were missed by 1.05 lsb at 972 and 1,944 points and by 1.045 lsb at 1,024 points, and the figures were traced by hand through the specification's arithmetic (`make test-model`).
 - Constrained-random draws do not reach the sizes uniformly (128 points comes up in about 20 % of free draws), so the directed sweeps `fft_sizes` and `precoding_sizes` carry every size.
-- The layout is incomplete, so release 1.0 is not marked. Of the 15 units of `make pnr`, 10 have rows that finished clean, but only those of the registers, plan and address generator are of the current RTL. The other seven are of RTL from before the design-rule fixes and must be run again (see Layout). The butterfly kernel missed after two attempts: the second routed every net with no violation and closed setup at both corners, but missed WC hold by 1.6 ps on one input port. The twiddle unit missed after two attempts, its detailed router not converging (best figure +273.6 ps WC setup after global routing). The full buffer pool missed after three attempts (best figure +6.5 ps WC setup after global routing) and the reduced pool of 64 words a bank after two (best figure +179.8 ps after global routing), both on the detailed router's memory, which passed 21 GB in the first routing iteration of each. The load window (one attempt, stopped after global placement) and the drain window (not run) have not finished. No global placement of the whole top was run (`doc/synthesis.rst`), and `make synth` and `make gls` have not run on the current RTL.
+- The layout is incomplete, so release 1.0 is not marked. Of the 15 units of `PNR_UNITS`, 10 have clean rows of the current RTL. The buffer pool does not fit the detailed router of a 24 GB machine. With the bank-order crossbar the full pool missed after two attempts (best figure +43.2 ps WC setup after global routing), and the reduced pool of 64 words a bank was stopped at 20 % of its first routing iteration at 10.9 GB with 0 violations in its one attempt, because its memory rose with the routed fraction. The butterfly kernel missed WC hold by 1.6 ps after two attempts, and its run with a 15 ps hold margin has not been made. The twiddle unit missed after two attempts on a detailed router that did not converge, and its third, at a looser die, was stopped part way through its first iteration. The reduced load window was stopped in global placement and the reduced drain window has not been run (see Layout). No global placement of the whole top was run (`doc/synthesis.rst`).
 - Of the deliberate test bugs in `dv/mutants/mutants.tsv`, two rows are waived (m10 and m29), each with its reason in the table, and 8 are proved equivalent instead of being caught by a test (m15, m23, m26, m32, m34, m54, m58, m61). m47 and m59 add only out-of-range reads, which Verilator folds to zero, and m41 and m42 add only out-of-range writes, which Verilator drops while Yosys turns them into writes of an unknown value to element 0. These four are caught by the bounded proofs of `formal-data`, which leave every unknown value free, and not by a simulation. m41 and m42 were proved equivalent until the Winograd kernels took registered terms, after which eqy no longer could. m44 left the table when the descriptor queue's credit update was rewritten and its line went.
 - The top-level scoreboard keeps alternative readings (at most 32) where the specification leaves an order free: load bursts that several jobs could take, including jobs with identical inputs, and output bursts of jobs whose outputs share no word. An overflow can only fail a test. The most readings seen were 9 for loads (`overlap_inputs`) and 2 for outputs (`interleaved_outputs`). The engine drains in descriptor order, so the pairs of `interleaved_outputs` posted higher-first never compete for an AW and check only the placement, and no case places outputs at strides of 8 or more that interleave at odd-beat offsets. An interleaved AW is settled by the strobes of its data, so a strobe fault there may be reported against the other job of the pair. The engine never loaded the later of two twins first on the seeds run, so `twin_error` shows that order to the scoreboard through a replayed bus as well.
 - The register-port meet checks are held to four hits of each exact meet cycle in `status_race`, `read_update` and `reset_cut`. In `ring_indices` the `ENABLE` write's B follows the doorbell's by two or three cycles, the closest that the one-write-at-a-time register slave allows, and its no-fetch check was seen to fail only on faults planted in the testbench, because the verifiers open no RTL body. Some unit count plans remain floors: the FIFO's words and the register block's responses depend on handshakes, and the compute testbench's gap and reset-phase checks on the design's accept timing. The descriptor-queue random jobs and the parts ranges and peaks are planned as the stimulus runs, so a loop cut short inside the posting or closing code would lower the plan with the count. A missing count line counts as no verdict for `make mutants`, not as a kill.
