@@ -817,7 +817,7 @@ module tb_compute;
           // the load and drain ports present lane k to bank k
           b = int'(bank_of(j, t));
           port.lanes[b].valid = 1'b1;
-          port.lanes[b].bank = bank_of(j, t);
+          port.lanes[b].bank = BankWidth'(b);
           port.lanes[b].offset = OffsetWidth'(t >> 3);
           port.lanes[b].data.i = WordWidth'(j.a_i[t]);
           port.lanes[b].data.q = WordWidth'(j.a_q[t]);
@@ -902,7 +902,7 @@ module tb_compute;
             if (8 * issued + l >= j.n) continue;
             b = int'(bank_of(j, 8 * issued + l));
             port.lanes[b].valid = 1'b1;
-            port.lanes[b].bank = bank_of(j, 8 * issued + l);
+            port.lanes[b].bank = BankWidth'(b);
             port.lanes[b].offset = OffsetWidth'(issued);
           end
           pending.push_back(issued);
