@@ -15,7 +15,7 @@ Stimulus is constrained-random. A job is a ``ppl_tb_job_item`` with ``rand`` siz
 Tests
 -----
 
-``make test`` runs every unit testbench, the reference model's self-check, every top-level case of ``TOP_CASES`` in ``dv/top.mk`` and the accuracy run. A test passes when its log ends in ``<n> passed, 0 failed`` with n above zero or ``<name>: PASS``, and a run that stops without that line fails. Every unit testbench also prints a count line such as ``dma: 3195 transfers closed (3195 planned), ...``, whose plans are fixed before the run (the DMA's burst, beat and response plans are summed over the shapes of the transfers that finished, so a transfer cut by an error plans only up to its error beat, and the number of transfers itself is fixed), and ``dv/unit/result.awk`` fails the test when the line is missing, a count falls short of its plan or the summary does not follow it. A count is held to its plan as a floor, or exactly where the stimulus fixes it (``exact`` in ``result.awk``). The floors that remain are the FIFO's words and the register block's responses, which depend on handshakes, and the compute testbench's gap and reset-phase checks, which depend on the design's accept timing. The ``perf`` case also needs the line ``perf budget: 0 violations``.
+``make test`` runs every unit testbench, the reference model's self-check, every top-level case of ``TOP_CASES`` in ``dv/top.mk`` and the accuracy run. A test passes when its log ends in ``<n> passed, 0 failed`` with n above zero or ``<name>: PASS``, and a run that stops without that line fails. Every unit testbench also prints a count line such as ``dma: 3195 transfers closed (3195 planned), ...``, and ``dv/unit/result.awk`` fails the test when the line is missing, a count falls short of its plan or the summary does not follow it. A count is held to its plan as a floor, or exactly where the stimulus fixes it (``exact`` in ``result.awk``). Plans are fixed before the run except those given under Limitations. The DMA's burst, beat and response plans are summed over the shapes of the transfers that finished, so a transfer cut by an error plans only up to its error beat, and the number of transfers itself is fixed. The ``perf`` case also needs the line ``perf budget: 0 violations``.
 
 .. list-table::
    :header-rows: 1
@@ -181,7 +181,7 @@ Tests
      - the proofs of the formal verification document and their simulation
    * - ``make mutants``
      - all
-     - each planted fault of ``dv/mutants/mutants.tsv`` is caught by its test or proved equivalent, except the waived rows and the rows marked survives, which the README lists
+     - each planted fault of ``dv/mutants/mutants.tsv`` is caught by its test or proved equivalent, except the waived rows and the rows marked survives, which are listed under Limitations
 
 Cases in ``TOP_KNOWN_ISSUES`` fail for a reason that the README lists, and ``TOP_KNOWN_FAILURE_<test>`` in ``dv/top.mk`` holds the error line that the test prints for it. Such a case counts as a known issue only when that line is its one error and the failure it ends on. A listed case that fails in any other way, or passes, fails the suite, which keeps the list true. ``make regress SEEDS=n`` runs every top-level test, or those of ``REGRESS_TESTS``, on n fresh seeds outside CI and prints each failing test:seed. Because the seeds are new, it applies the same rule to every run of a listed test, whatever its seed. A seed it finds failing is added to ``TOP_CASES``.
 
@@ -272,7 +272,47 @@ Exclusions
 
 Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with the files it applies to, a pattern for the first and the last source line it covers, and its reason. Code may be excluded only if it is assertion-only or simulation-only, runs only at elaboration (a function that only sets a localparam), or is a default that cannot be reached, and the reason must say which. Code that no test reaches yet is never excluded. It is listed in ``missed.txt`` and needs a test.
 
-Limits
-~~~~~~
+Limitations
+-----------
+
+Scoreboard
+~~~~~~~~~~
+
+The alternative readings that the scoreboard keeps for load and output bursts are limited to 32, and an overflow can only fail a test. The most readings seen were 9 for loads (``overlap_inputs``) and 2 for outputs (``interleaved_outputs``). The engine drains in descriptor order, so the pairs of ``interleaved_outputs`` that are posted higher-first never compete for an AW and check only the placement. No case places outputs at strides of 8 or more that interleave at odd-beat offsets. An interleaved AW is settled by the strobes of its data, so a strobe fault there may be reported against the other job of the pair. On the seeds run the engine never loaded the later of two twins first, which is why ``twin_error`` also presents that order to the scoreboard through a replayed bus.
+
+Register races
+~~~~~~~~~~~~~~
+
+``status_race``, ``read_update`` and ``reset_cut`` are held to four hits of each exact meet cycle of the register port. In ``ring_indices`` the B of the ``ENABLE`` write follows the doorbell's B by two or three cycles, which is the closest that the one-write-at-a-time register slave allows. The no-fetch check of that test has been seen to fail only on faults planted in the testbench, because verification does not open the body of an RTL module.
+
+Count plans
+~~~~~~~~~~~
+
+Some count plans of the unit testbenches remain floors. The FIFO's words and the register block's responses depend on handshakes, and the compute testbench's gap and reset-phase checks depend on the design's accept timing. The random jobs of the descriptor-queue testbench and the ranges and peaks of ``test-parts`` are planned as the stimulus runs, so a loop cut short inside the posting or closing code would lower the plan along with the count. ``make mutants`` treats a missing count line as no verdict, not as a kill.
+
+Coverage
+~~~~~~~~
 
 Verilator places no coverage points in package functions, so the functions of ``ppl_pkg`` and ``ppl_plan_pkg`` are outside the figures. Every job runs them, and ``make test-addr`` checks the plans they build. A case item or an ``if`` arm of a function that ends in ``return`` gets its counter after the return and so always reads zero. Such lines show as not hit in ``ppl_addr_gen`` and ``ppl_load_map``, which every job of a precoding size runs, and in ``ppl_bfp_out_shift``, which every job runs. They are left in the figures rather than excluded.
+
+``ppl_dma_split`` handles a zero stride that the descriptor check already rejects, and no test drives it. No job can bring ``SAT_COUNT`` to its hold at 65,535 through the ports, so the hold is tested in the drain unit test from an intake count near 65,535 (``make test-buffers-drain``). The compute stage's own hold is the one line of ``ppl_compute`` that coverage does not reach.
+
+Stimulus
+~~~~~~~~
+
+Constrained-random draws do not reach the sizes uniformly, and 128 points comes up in about 20 % of free draws. The directed sweeps ``fft_sizes`` and ``precoding_sizes`` therefore carry every size.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The self-check of the reference model (``make test-model``) allows 2 lsb instead of 1 lsb on full-scale DC and alternating-sign inputs at precoding sizes, and 1.25 lsb rms instead of 1.0 on impulses. The tighter bounds were missed by 1.05 lsb at 972 and 1,944 points and by 1.045 lsb at 1,024 points, and these figures were traced by hand through the arithmetic of the specification.
+
+Proofs
+~~~~~~
+
+The proofs of the formal verification document are bounded, except the buffer-pool ownership proof, which is a k-induction. Stalls are proved at 12 points in the load map and at 12 and 36 points in the drain index. The ``bursts`` and ``samples`` tasks of the DMA proof use reduced configurations. The progress bounds of the control proofs hold only for an environment that answers within one or two cycles, and compute and drain are abstracted as an in-order queue in the order proofs. The formal verification document gives the limits of every proof in its own sections.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Two rows of ``dv/mutants/mutants.tsv`` are waived (m10 and m29), each with its reason in the table, and 8 are proved equivalent instead of being caught by a test (m15, m23, m26, m32, m34, m54, m58, m61). m47 and m59 add only out-of-range reads, which Verilator folds to zero, and m41 and m42 add only out-of-range writes, which Verilator drops while Yosys turns them into writes of an unknown value to element 0. These four are caught by the bounded proofs of ``formal-data``, which leave every unknown value free, and not by a simulation. m41 and m42 were proved equivalent until the Winograd kernels took registered terms, after which eqy could no longer prove them. m44 left the table when the credit update of the descriptor queue was rewritten and its line was removed. No row is marked survives. Such a row is a fault that no test catches and no proof settles, and it is listed in this section.

@@ -124,7 +124,7 @@ while IFS=$'\t' read -r id unit class file line old new test status; do
 done < <(awk -F '\t' '$9 ~ /^equivalent/' "$table"; awk -F '\t' '$9 !~ /^equivalent/' "$table")
 wait
 
-# summary, where a row marked survives is an open gap of the tests that the README lists
+# summary, where a row marked survives is an open gap of the tests that the test plan lists
 passed=0
 failed=0
 known=0
@@ -143,7 +143,7 @@ for id in "${ids[@]}"; do
     failed=$((failed + 1))
   fi
 done
-echo "$known known survivors, listed in the README"
+echo "$known known survivors, listed in the test plan"
 
 if [ "${#ids[@]}" -eq 0 ]; then
   echo "no mutant of the units $selected is in $table"

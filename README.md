@@ -141,14 +141,7 @@ The full pool and the full windows are not in `PNR_UNITS` and run only by name (
 - The drain of precoding sizes loses up to 3 cycles per job (2^a * 3^b) or 11 cycles per job (with a factor of 5, worst at 2,700 points) where neighbouring outputs share banks, so such a drain moves slightly fewer than four words a cycle. A larger window and a start threshold were tried and cost more than they saved, and two insertions a cycle would save 34 cycles over all 53 sizes for about 4 % more drain cells (`make test-buffers-drain`). The top-level case `stride_rate:123` fails on it (a 3,240-point output at stride 1 takes 811 cycles for 810 beats). It is kept in `make test-top` as a listed known issue, and `make regress` counts a `stride_rate` run on any seed as this issue only when that check is its one failure.
 - The throughput run meets its target with 67 cycles to spare. The compute stage is busy for every cycle it can be, so more margin needs the first load or the last drain to be hidden.
 - The cell count has not been reduced. The multipliers, the load and drain windows and the bank crossbars dominate it (`doc/synthesis.rst`), and none of them was replaced by a smaller structure.
-- `SAT_COUNT` cannot reach its hold at 65,535 through the ports. A 4,096-point job has at most 57,344 conversions that can clamp (pass 0 never clamps), and the most found by search is about 20,700. The hold is tested in the drain unit test from an intake count near 65,535 (`make test-buffers-drain`), and the compute stage's own hold is the one line of `ppl_compute` that coverage does not reach.
-- Coverage reads 0 on a case item or `if` arm of a function that ends in `return`, and Verilator places no points in package functions, so `ppl_pkg` and `ppl_plan_pkg` are outside the figures (`doc/verification.rst`). `ppl_dma_split.sv` handles a zero stride that the descriptor check already rejects, and no test drives it.
-- The SymbiYosys proofs are bounded, except the buffer-pool ownership proof, which is by induction. Stalls in the load and drain maps are proved at 12 and 36 points only, the DMA proofs use reduced configurations, the progress bounds hold for a bus that answers within one or two cycles, and compute and drain are abstracted in the order proofs (`doc/formal.rst`).
-- The reference model's self-check allows 2 lsb instead of 1 lsb on full-scale DC and alternating-sign inputs at precoding sizes, and 1.25 lsb rms instead of 1.0 on impulses. The tighter bounds were missed by 1.05 lsb at 972 and 1,944 points and by 1.045 lsb at 1,024 points, and the figures were traced by hand through the specification's arithmetic (`make test-model`).
-- Constrained-random draws do not reach the sizes uniformly (128 points comes up in about 20 % of free draws), so the directed sweeps `fft_sizes` and `precoding_sizes` carry every size.
+- `SAT_COUNT` cannot reach its hold at 65,535 through the ports. A 4,096-point job has at most 57,344 conversions that can clamp (pass 0 never clamps), and the most found by search is about 20,700.
 - The layout is incomplete, so release 1.0 is not marked. Of the 15 units of `PNR_UNITS`, 10 have clean rows of the current RTL. The buffer pool does not fit the detailed router of a 24 GB machine. With the bank-order crossbar the full pool missed after two attempts (best figure +43.2 ps WC setup after global routing), and the reduced pool of 64 words a bank was stopped at 20 % of its first routing iteration at 10.9 GB with 0 violations in its one attempt, because its memory rose with the routed fraction. The butterfly kernel missed WC hold by 1.6 ps after two attempts, and its run with a 15 ps hold margin has not been made. The twiddle unit missed after two attempts on a detailed router that did not converge, and its third, at a looser die, was stopped part way through its first iteration. The reduced load window was stopped in global placement and the reduced drain window has not been run (see Layout). No global placement of the whole top was run (`doc/synthesis.rst`).
-- Of the deliberate test bugs in `dv/mutants/mutants.tsv`, two rows are waived (m10 and m29), each with its reason in the table, and 8 are proved equivalent instead of being caught by a test (m15, m23, m26, m32, m34, m54, m58, m61). m47 and m59 add only out-of-range reads, which Verilator folds to zero, and m41 and m42 add only out-of-range writes, which Verilator drops while Yosys turns them into writes of an unknown value to element 0. These four are caught by the bounded proofs of `formal-data`, which leave every unknown value free, and not by a simulation. m41 and m42 were proved equivalent until the Winograd kernels took registered terms, after which eqy no longer could. m44 left the table when the descriptor queue's credit update was rewritten and its line went.
-- The top-level scoreboard keeps alternative readings (at most 32) where the specification leaves an order free: load bursts that several jobs could take, including jobs with identical inputs, and output bursts of jobs whose outputs share no word. An overflow can only fail a test. The most readings seen were 9 for loads (`overlap_inputs`) and 2 for outputs (`interleaved_outputs`). The engine drains in descriptor order, so the pairs of `interleaved_outputs` posted higher-first never compete for an AW and check only the placement, and no case places outputs at strides of 8 or more that interleave at odd-beat offsets. An interleaved AW is settled by the strobes of its data, so a strobe fault there may be reported against the other job of the pair. The engine never loaded the later of two twins first on the seeds run, so `twin_error` shows that order to the scoreboard through a replayed bus as well.
-- The register-port meet checks are held to four hits of each exact meet cycle in `status_race`, `read_update` and `reset_cut`. In `ring_indices` the `ENABLE` write's B follows the doorbell's by two or three cycles, the closest that the one-write-at-a-time register slave allows, and its no-fetch check was seen to fail only on faults planted in the testbench, because the verifiers open no RTL body. Some unit count plans remain floors: the FIFO's words and the register block's responses depend on handshakes, and the compute testbench's gap and reset-phase checks on the design's accept timing. The descriptor-queue random jobs and the parts ranges and peaks are planned as the stimulus runs, so a loop cut short inside the posting or closing code would lower the plan with the count. A missing count line counts as no verdict for `make mutants`, not as a kill.
 - A `DRING_PROD` written back below a value it held one or two cycles earlier lets the queue fetch past the new value. The specification requires software to only advance `DRING_PROD`, and the queue's assertion `a_no_fetch_past_prod` stops a simulation that breaks that rule. Holding fetch decisions for two cycles after every doorbell write would remove the case, at the cost of delaying fetches while doorbells come every two cycles, and was not done.
-
+- The testbench, the coverage figures, the proofs and the planted faults have limitations of their own, which are listed in the test plan (`doc/verification.rst`, section "Limitations").
