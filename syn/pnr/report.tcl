@@ -36,7 +36,7 @@ foreach net [$block getNets] {
 
 # worst slack over every path group (including recovery and removal) per corner
 proc corner_slack {corner delay} {
-  set file [file join $::env(RESULTS_DIR) slack_${corner}_${delay}.txt]
+  close [file tempfile file]
   report_checks -path_delay $delay -scenes $corner -format slack_only > $file
   set channel [open $file]
   set worst ""
@@ -47,17 +47,25 @@ proc corner_slack {corner delay} {
     }
   }
   close $channel
+  file delete $file
   if {$worst eq ""} {
     error "no $delay slack at corner $corner"
   }
-  return [format %.1f $worst]
+  return $worst
 }
 
+# the table rounds to 0.1 ps, so the sign-off check takes the unrounded worst
 set slack {}
+set worst ""
 foreach corner $::env(CORNERS) {
-  lappend slack [corner_slack $corner max]
-  lappend slack [corner_slack $corner min]
+  foreach delay {max min} {
+    set value [corner_slack $corner $delay]
+    lappend slack [format %.1f $value]
+    if {$worst eq "" || $value < $worst} {
+      set worst $value
+    }
+  }
 }
 
-puts [format "pnr-row: %s %d %.1f %.1f %s %d" $::env(DESIGN_NAME) $cells $area \
-  [expr {100.0 * $area / $core_area}] [join $slack " "] $unrouted]
+puts [format "pnr-row: %s %d %.1f %.1f %s %d %s" $::env(DESIGN_NICKNAME) $cells $area \
+  [expr {100.0 * $area / $core_area}] [join $slack " "] $unrouted $worst]
