@@ -192,15 +192,15 @@ A unit's die is sized from its cell area at 45 % utilization. Modules with wide 
 Unit constraints
 ~~~~~~~~~~~~~~~~
 
-Every unit runs at 614.4 MHz (1,627.6 ps) at the WC and BC corners, with 30 ps of setup and 10 ps of hold uncertainty. Every input and output has a maximum delay of 35 % of the period (569.7 ps) and a minimum delay of 15 ps, the clock-to-q of a neighbour's register at the fast corner. A path that crosses a unit boundary therefore keeps 65 % of the period inside the unit. The exception is ``ppl_butterfly_cmul``, whose inputs are driven by registers of ``ppl_butterfly`` through at most two gates, so they carry 15 % of the period (``PNR_INPUT_SHARE`` in ``syn/syn.mk``). With 35 % its first partial products missed the slow corner by 207 ps after routing (``make pnr-ppl_butterfly_cmul``). Units whose ports are registered meet this with room to spare, and a combinational port path must fit its share. The delays are given against the clock pin of one register of the unit (``-reference_pin``), because a neighbour's registers sit on the same clock tree. After clock tree synthesis the port delays then carry the unit's own insertion delay. Against the ideal edge every registered input became a hold violation of about the insertion delay, which the hold repair could not buffer away.
+Every unit runs at 614.4 MHz (1,627.6 ps) at the WC and BC corners, with 30 ps of setup and 10 ps of hold uncertainty. Every input and output has a maximum delay of 35 % of the period (569.7 ps) and a minimum delay of 15 ps, the clock-to-q of a neighbour's register at the fast corner. A path that crosses a unit boundary therefore keeps 65 % of the period inside the unit. The exception is ``ppl_butterfly_cmul``, whose inputs are driven by registers of ``ppl_butterfly`` through at most two gates, so they carry 15 % of the period (``PNR_INPUT_SHARE`` in ``syn/syn.mk``). With 35 % its first partial products missed the slow corner by 207 ps after routing (``make pnr-ppl_butterfly_cmul``). This is one flat share for every port of every unit, not a budget derived port by port. For a registered boundary it is the stricter choice, because the outside of such a path is a clock-to-q and a wire, far less than 35 %. For a combinational boundary the share that the top leaves is checked by ``make synth``, whose whole-top timing covers every path across the units and meets the clock with +249.3 ps at WC, with ideal clocks and no wires. Units whose ports are registered meet this with room to spare, and a combinational port path must fit its share. The delays are given against the clock pin of one register of the unit (``-reference_pin``), because a neighbour's registers sit on the same clock tree. After clock tree synthesis the port delays then carry the unit's own insertion delay. Against the ideal edge every registered input became a hold violation of about the insertion delay, which the hold repair could not buffer away.
 
 The butterfly kernel's worst paths ran through its ports. Placed alone with estimated parasitics at the WC corner (the flow's ``place`` target with the unit config of ``make pnr-ppl_butterfly_kernel``), the kernel before its port registers read -81.0 ps from the input ``exact_i[2]`` through the tie correction of the twiddle products, the radix selection and the 21-bit first-level add into ``v_q``, and -45.7 ps from the last level register through a 24-bit add and the output radix selection to ``sum_re_o``. Its first global routing had read -35.4 ps. The kernel now registers its terms right after the tie correction and registers its lane sums, at unchanged butterfly latency, because the first radix-2 level and the eighth-turn rotation sums now share stage 5 and the store step moved into the output stage of ``ppl_butterfly``. The same placement then reads +236.4 ps at WC, from ``radix_term_q`` into ``u_q``, and every port path has more than 800 ps. The second layout of the kernel, with its port registers, routed every net with no router violation and closed setup at both corners (+147.1 ps WC, +894.7 ps BC) and hold at BC (+0.7 ps), but missed hold at WC by 1.6 ps. The failing path runs from the input ``term_im_i[61]`` through its input buffer into ``gen_radix3[1].leg_im[21]``. The port's minimum delay is referred to a register on another clock leaf, whose insertion delay is 10 ps shorter than that of the capturing register, and the hold repair of the flow, which runs before detailed routing with no margin, left the path 1.6 ps short once it was routed. The kernel's unit config now gives the repair a margin of 15 ps (``HOLD_SLACK_MARGIN``), so that it pads past zero. A run with it has not been made.
 
 The twiddle unit (22,580 cells at 43 % utilization) closed global routing with +273.6 ps at WC in both of its attempts, but its detailed router did not converge in either. The second attempt, with four router threads, still had 15,947 violations after its first iteration and 14,702 part way through its second when it was stopped. Its seven ports hold small tables behind wide multiplexers, so the unit now runs at 30 % utilization and a placement density of 0.45. At those settings it closed global routing with +257.3 ps at WC, and its detailed router had 2,857 violations at 30 % of the first iteration when it was stopped, so convergence is still open.
 
-``rst_ni`` is timed like any other input here, so its recovery and removal checks are part of every unit's slack. The synthesis SDC of the whole top leaves the reset untimed, because there its net is unbuffered.
+``rst_ni`` is timed like any other input here, from the unit's synthesis onwards, so its recovery and removal checks are part of every unit's slack (the path group ``asynchronous``). Timing it before placement is stricter than leaving it untimed, and the unit SDC therefore carries no exception for it. The synthesis SDC of the whole top leaves the reset untimed, because there its net is unbuffered.
 
-Logic that is not laid out is the glue of the parents: ``ppl_fft_top``, ``ppl_compute``, ``ppl_butterfly``, ``ppl_load``, ``ppl_drain`` and the small modules they flatten (``ppl_bfp``, ``ppl_bfp_range``, ``ppl_bfp_out_shift``, ``ppl_drain_convert``, ``ppl_drain_peak``, ``ppl_butterfly_operand``, ``ppl_butterfly_store`` and the FIFOs). Its timing is the one from ``make synth`` above, where no endpoint outside the butterfly has less than 400 ps of slack.
+Logic that is not laid out is the glue of the parents: ``ppl_fft_top``, ``ppl_compute``, ``ppl_butterfly``, ``ppl_load``, ``ppl_drain`` and the small modules they flatten (``ppl_bank_map``, ``ppl_bfp``, ``ppl_bfp_range``, ``ppl_bfp_out_shift``, ``ppl_drain_convert``, ``ppl_drain_peak``, ``ppl_butterfly_operand``, ``ppl_butterfly_store`` and the FIFOs). Its timing is the one from ``make synth`` above. Its worst endpoint is in the drain's conversion and peak stage, at +464.8 ps, and the paths that start in the glue of ``ppl_butterfly`` end in the complex multipliers, at +249.3 ps from the twiddle registers and +285.0 ps from the operand registers.
 
 Whole top
 ~~~~~~~~~
