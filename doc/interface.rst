@@ -46,7 +46,7 @@ The block has one clock and one reset. Both bus interfaces are synchronous to ``
      - logic
      - level interrupt, high while an enabled interrupt status bit is set
 
-The channel structs are type parameters of ``ppl_fft_top``. The defaults in ``ppl_pkg`` use a 12-bit register address, 32-bit register data, a 40-bit AXI4 address, 128-bit AXI4 data and 4-bit AXI4 IDs.
+The channel structs are type parameters of ``ppl_fft_top``. The defaults in ``ppl_pkg`` use a 12-bit register address, 32-bit register data, a 40-bit AXI4 address, 128-bit AXI4 data and 4-bit AXI4 IDs. The block also has a parameter ``Cfg`` of type ``ppl_cfg_t``, and every number in this document, the outstanding-burst limits included, is that of its default ``DefaultCfg``.
 
 Register map
 ------------
@@ -147,22 +147,62 @@ Registers are 32 bits wide at 4-byte aligned offsets. Bytes whose ``WSTRB`` bit 
      - 0
      - [15:0] failed record writes since reset, wrapping
 
-Ring indices are free-running 16-bit counters. The slot of index ``i`` on a ring of 2^LOG2 entries is ``i mod 2^LOG2``. Index arithmetic is modulo 2^16. Each byte of ``DRING_PROD`` and ``CRING_CONS`` takes effect on its own, so software must write both bytes of an index in one access.
+Ring indices are free-running 16-bit counters. The slot of index ``i`` on a ring of 2^LOG2 entries is ``i mod 2^LOG2``. Index arithmetic is modulo 2^16. Slot addresses of both rings are formed modulo 2^40, so a ring that runs past 2^40 - 1 continues at address 0. Each byte of ``DRING_PROD`` and ``CRING_CONS`` takes effect on its own, so software must write both bytes of an index in one access.
 
 ``STATUS.BUSY`` is set while any fetched descriptor has not yet had its completion record's write response, or a descriptor fetch is outstanding. ``STATUS.IDLE`` is set while ``BUSY`` is clear and no AXI4 transaction of the block is outstanding.
 
 ``IRQ_STATUS.CPL`` is set when the write response of any completion record returns. ``IRQ_STATUS.ERR`` is set when that response is an error. ``irq_o`` is high while (``CPL`` and ``IRQ_CPL_EN``) or (``ERR`` and ``IRQ_ERR_EN``).
 
-``ERR_STATUS.CPL_WRITE_ERR`` is set by a completion record write whose response is ``SLVERR`` or ``DECERR``. When it goes from 0 to 1, ``FIRST_INDEX`` latches the completion ring index of that record. Further failures while the bit is set do not change ``FIRST_INDEX`` but do count in ``ERR_COUNT``.
+``ERR_STATUS.CPL_WRITE_ERR`` is set by a completion record write whose response is ``SLVERR`` or ``DECERR``. When it goes from 0 to 1, ``FIRST_INDEX`` latches the completion ring index of that record, which is the value of ``CRING_PROD`` before the record's response. Further failures while the bit is set do not change ``FIRST_INDEX`` but do count in ``ERR_COUNT``. Clearing ``CPL_WRITE_ERR`` leaves ``FIRST_INDEX`` unchanged, so it holds the index of the last failure that found the bit clear until the next such failure. Only reset clears ``FIRST_INDEX`` and ``ERR_COUNT``, and a ``CRING_SIZE`` write changes neither.
 
-Writes to ``DRING_BASE_LO``, ``DRING_BASE_HI``, ``DRING_SIZE``, ``CRING_BASE_LO``, ``CRING_BASE_HI`` and ``CRING_SIZE`` take effect only while ``CTRL.ENABLE`` is 0 and ``STATUS.IDLE`` is 1, and are ignored otherwise. A write of a ``LOG2`` value outside 1 to 12 is ignored, and so is a write to ``DRING_SIZE`` or ``CRING_SIZE`` with ``WSTRB[0]`` clear. An ignored write returns ``OKAY``. A write to ``DRING_SIZE`` that takes effect also clears ``DRING_PROD`` and ``DRING_CONS``. A write to ``CRING_SIZE`` that takes effect also clears ``CRING_PROD``, ``CRING_CONS`` and the engine's completion write index.
+Writes to ``DRING_BASE_LO``, ``DRING_BASE_HI``, ``DRING_SIZE``, ``CRING_BASE_LO``, ``CRING_BASE_HI`` and ``CRING_SIZE`` take effect only while ``CTRL.ENABLE`` is 0 and ``STATUS.IDLE`` is 1, and are ignored otherwise. The engine takes both as they stand just before the write's commit edge, which Register access rules defines. A write of a ``LOG2`` value outside 1 to 12 is ignored, and so is a write to ``DRING_SIZE`` or ``CRING_SIZE`` with ``WSTRB[0]`` clear. An ignored write returns ``OKAY``. A write to ``DRING_SIZE`` that takes effect also clears ``DRING_PROD`` and ``DRING_CONS``. A write to ``CRING_SIZE`` that takes effect also clears ``CRING_PROD``, ``CRING_CONS`` and the engine's completion write index.
 
 Register access rules
 ~~~~~~~~~~~~~~~~~~~~~
 
-The slave handles one write and one read at a time. It accepts AW and W in either order or together and answers with B once both have arrived. Reads and writes are independent. A read that is accepted in the same cycle as a write to the same register returns the value before the write. In the same way, a read returns the value before a hardware update of ``DRING_CONS``, ``CRING_PROD``, ``STATUS``, ``IRQ_STATUS``, ``ERR_STATUS`` or ``ERR_COUNT`` made in the cycle in which the read is accepted, and the next read returns the updated value. ``ARREADY``, ``AWREADY`` and ``WREADY`` are high in the first cycle after reset when no access is pending.
+Timing is counted in rising edges of ``clk_i``. A handshake takes place at the edge at which its VALID and READY are both high. A signal or register that changes at edge E holds its new value from just after E. A read whose AR handshake is at edge E therefore returns the value before E, and a read at a later edge returns the new value.
 
-Where a software write and a hardware update meet on one register in the same cycle:
+The slave holds one write and one read at a time. Its read and write channels are independent, so AR, AW and W can all have their handshakes at the same edge. AW and W are taken in either order or together. ``AWREADY`` is high while no AW is held and ``WREADY`` while no W is held. A write takes effect at its commit edge C, which is one edge after the later of its AW and W handshakes, or one edge after the B handshake of the previous write if that is later. At C the register is written, W1C bits are cleared, the held AW and W are released and ``BVALID`` rises, so the next AW and W can be taken from C + 1. ``ARREADY`` is high while no R is pending. ``RVALID`` rises at the AR handshake, and the next AR can be taken from one edge after the R handshake. ``ARREADY``, ``AWREADY`` and ``WREADY`` are high in the first cycle after reset. Reads have no side effects. Address bits [1:0], ``AWPROT`` and ``ARPROT`` are ignored.
+
+The engine changes register state and starts bus transfers at these edges after the events that cause them. A fetch decision is the edge at which the engine commits to a descriptor fetch, under the rules of Descriptor ring, and a record start is the edge at which it commits to a record write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event at edge E
+     - what changes
+     - edge
+   * - commit of a register write
+     - the written register, the W1C bits it clears, and ``irq_o`` after a write of ``CTRL`` or ``IRQ_STATUS``
+     - E
+   * - commit of a ``DRING_PROD`` write, or of a ``CTRL`` write that sets ``ENABLE``
+     - first fetch decision that uses the new value
+     - E + 3
+   * - commit of a ``CTRL`` write that clears ``ENABLE``
+     - last fetch decision
+     - E
+   * - commit of a ``CRING_CONS`` write
+     - first record start that uses the new value
+     - E + 1
+   * - fetch decision
+     - ``ARVALID`` of the fetch's first burst rises, read side free
+     - E + 2
+   * - record start
+     - ``AWVALID`` of the record rises, write side free
+     - E + 2
+   * - R handshake of the second beat of a descriptor
+     - ``DRING_CONS``
+     - E + 1
+   * - B handshake of a completion record
+     - ``CRING_PROD``, and ``STATUS`` when the record was the last outstanding work
+     - E + 1
+   * - B handshake of a completion record
+     - ``IRQ_STATUS``, ``ERR_STATUS``, ``ERR_COUNT`` and ``irq_o``
+     - E + 2
+
+``irq_o`` is formed from ``IRQ_STATUS`` and ``CTRL`` without a register, so it changes at the same edge as they do. The read side is free when no AR waits for ``ARREADY``, fewer than eight read bursts are outstanding and the previous fetch has presented all its bursts. The write side is free when no AW waits for ``AWREADY``, fewer than eight write bursts are outstanding and no output has AW bursts or W beats left to present. A fetch and a load burst that are ready together, or a record and an output, are served in turn. On an engine that is enabled and idle, the first AR of a fetch therefore rises 5 edges after the commit of the ``DRING_PROD`` write that posts its descriptors.
+
+Where a software write and a hardware update meet on one register at the same edge:
 
 .. list-table::
    :header-rows: 1
@@ -172,18 +212,22 @@ Where a software write and a hardware update meet on one register in the same cy
    * - ``IRQ_STATUS``, ``ERR_STATUS.CPL_WRITE_ERR``
      - the hardware set wins, the bit stays 1
    * - ``ERR_STATUS.FIRST_INDEX``
-     - a failure in the same cycle as the write that clears ``CPL_WRITE_ERR`` leaves the bit set and latches the new index
-   * - ``DRING_PROD``
-     - fetch decisions use the written value from the second cycle after the one in which the write's B is first presented, and earlier decisions use the old value
-   * - ``CRING_CONS``
-     - the written value is used from the next cycle, a record write decided in that cycle uses the old value
-   * - ``CTRL.ENABLE`` cleared
-     - no descriptor fetch is decided after the clock edge at which the write's B is first presented. A fetch decided in the cycle before that edge is still issued, a fetch already issued completes, and every fetched descriptor runs to its completion record
+     - a failure that sets ``CPL_WRITE_ERR`` at the commit edge of the write that clears it leaves the bit set and latches the new index
 
 Descriptor ring
 ---------------
 
-While ``CTRL.ENABLE`` is 1 and the fetch index differs from ``DRING_PROD``, the engine fetches descriptors from ``DRING_BASE + 32 * (index mod 2^LOG2)``. It fetches up to eight descriptors in one burst, never past the end of the ring in one burst, and keeps at most eight fetched descriptors that have not yet entered the load stage. ``DRING_CONS`` advances when a descriptor's data has arrived, after which software can reuse its slot. The engine treats every index from its fetch index up to ``DRING_PROD`` as posted, where the fetch index is ``DRING_CONS`` plus the descriptors of fetches still under way, and it does not compare ``DRING_PROD`` with the ring size. Software must therefore only advance ``DRING_PROD`` and must keep ``DRING_PROD - DRING_CONS`` at or below the ring size. A ``DRING_PROD`` further ahead makes the engine fetch a slot once on every lap, with whatever the slot holds at that time. A ``DRING_PROD`` behind the fetch index counts as (``DRING_PROD`` - fetch index) mod 2^16 posted descriptors, which the engine fetches lap after lap until its fetch index reaches ``DRING_PROD``.
+While ``CTRL.ENABLE`` is 1 and the fetch index differs from ``DRING_PROD``, the engine fetches descriptors from ``DRING_BASE + 32 * (index mod 2^LOG2)``. It keeps at most eight fetched descriptors that have not yet entered the load stage. ``DRING_CONS`` advances when a descriptor's data has arrived, after which software can reuse its slot. The engine treats every index from its fetch index up to ``DRING_PROD`` as posted, where the fetch index is ``DRING_CONS`` plus the descriptors of fetches still under way, and it does not compare ``DRING_PROD`` with the ring size. Software must therefore only advance ``DRING_PROD`` and must keep ``DRING_PROD - DRING_CONS`` at or below the ring size. A ``DRING_PROD`` further ahead makes the engine fetch a slot once on every lap, with whatever the slot holds at that time. A ``DRING_PROD`` behind the fetch index counts as (``DRING_PROD`` - fetch index) mod 2^16 posted descriptors, which the engine fetches lap after lap until its fetch index reaches ``DRING_PROD``.
+
+A fetch takes n descriptors, the smallest of 8, the number of posted descriptors, the number of slots from the fetch index to the end of the ring, and the number F of free places among the eight the engine keeps. The n descriptors are read as one AR burst of 2n beats, or as two bursts where they cross a 256-byte boundary. The engine decides a fetch at the first edge at which all of these hold:
+
+* ``CTRL.ENABLE`` is 1 and n is nonzero, with the register values that the timing table under Register access rules makes visible to fetch decisions.
+* No fetch was decided at either of the two edges before, and no fetch cut short by an R error ended at either of them.
+* Fewer than two fetches are outstanding and none ends at this edge, where a fetch is outstanding from its decision until it ends one edge after the R handshake of its last beat.
+* The request of the previous fetch has been taken by the read side.
+* F does not limit n, or n is at least 4 and no returned descriptor is still being checked.
+
+When ``ENABLE`` is cleared, a fetch decided at or before the commit edge is still issued, a fetch already issued completes, and every fetched descriptor runs to its completion record.
 
 Descriptor layout
 ~~~~~~~~~~~~~~~~~
@@ -252,7 +296,7 @@ Words are little-endian 32-bit values, word 0 at the lowest address.
    * - 6
      - 31:28
      - reserved
-     - must be zero
+     - zero in fixed mode, ignored in the other modes
    * - 7
      - 31:0
      - reserved
@@ -305,7 +349,9 @@ The number of passes of a job is ceil(P2 / 3) + P3 + P5. Each fetched descriptor
      - ``ADDRESS``
      - ``SRC`` or ``DST`` is not a multiple of 16, or the last byte of the input or output span lies at or beyond 2^40
 
-Errors found later carry codes 7 (``LOAD``, an R error during the load) and 8 (``DRAIN``, a B error during the drain). Code 0 is success, and code 9 is reserved.
+The last byte of the input span is ``SRC + 4 * (N - 1) * SRC_STRIDE + 3``, and that of the output span is formed in the same way from ``DST``. The check takes the 64-bit addresses and these sums as exact integers, so a span that would pass 2^64 fails with ``ADDRESS`` and never wraps into range.
+
+Errors found later carry codes 7 (``LOAD``, an R error during the load) and 8 (``DRAIN``, a B error during the drain). Code 0 is success, and codes 9 to 15 are reserved and never written.
 
 Completion ring
 ---------------
@@ -384,7 +430,7 @@ Every AXI4 transfer of the block has these attributes.
    * - addresses
      - 16-byte aligned, and no burst crosses a 256-byte boundary
 
-At most eight read bursts are outstanding from AR acceptance to the last R beat, and at most eight write bursts from AW acceptance to B. W beats of a burst are not presented before that burst's AW has been presented, and bursts' W beats follow AW order. ``RREADY`` and ``BREADY`` can be low at any time. ``WSTRB`` is set only on the bytes of the job's own samples or record.
+At most eight read bursts are outstanding from AR acceptance to the last R beat, and at most eight write bursts from AW acceptance to B. W beats of a burst are not presented before that burst's AW has been presented, and bursts' W beats follow AW order. ``RREADY`` and ``BREADY`` can be low at any time. A response is an error when bit 1 of ``RRESP`` or ``BRESP`` is set (``SLVERR`` or ``DECERR``), and ``EXOKAY`` counts as ``OKAY``. ``RID`` and ``BID`` are not checked. ``WSTRB`` is set only on the bytes of the job's own samples or record.
 
 Reads carry descriptor fetches and loads, and writes carry outputs and completion records. A record is one beat with every strobe set. A load reads its samples in increasing address order, and an output writes them the same way. Apart from the ordering rules of this section and of the completion ring, descriptor fetches and loads share the read channel, and outputs and records the write channel, in no fixed order.
 
@@ -412,9 +458,9 @@ An output sets ``WSTRB`` only on the bytes of its own samples, so the words betw
 
 A job with ``FENCE`` set presents no read of its input on AR until the write response of every earlier job's completion record has been accepted. A fenced job that fails a descriptor check, or that follows only completed jobs, is not delayed. Jobs keep their fetch order across ring resizes, and a resize needs ``STATUS.IDLE``, so a fenced job fetched after a resize follows only completed jobs.
 
-Jobs are independent. A job's load can run before an earlier job's output has been written, and the engine gives no ordering between one job's output and a later job's input unless the later job sets ``FENCE``.
+Jobs are independent. A job's load can run before an earlier job's output has been written, and the engine gives no ordering between one job's output and a later job's input unless the later job sets ``FENCE``. Where an earlier job's output covers words of an unfenced later job's input, each of those input samples is read with whatever the memory returns for a read that races the write, which for a memory that keeps each word whole is the old or the new sample, chosen independently for every sample.
 
-A job presents its first output AW only after every R beat of its own load and of every earlier job's load has been accepted, so a job can write its output over its own input or over an earlier job's input. Where two jobs' outputs overlap, the later job's bursts follow the earlier job's on AW with the same ID, so a memory that keeps the AXI4 order of writes with one ID is left holding the later job's samples.
+A job presents its first output AW only after every R beat of its own load and of every earlier job's load has been accepted, so a job can write its output over its own input or over an earlier job's input. Every output AW of a job is presented after every output AW of every earlier job, with the same ID. Two outputs overlap on the sample words that both jobs write, and a memory that keeps the AXI4 order of writes with one ID is left holding the later job's sample in each of them. A word of a shared beat that only one job writes has its strobes clear in the other job's beat and is not changed by it.
 
 Transform
 ---------
@@ -648,7 +694,7 @@ Errors
    * - a failed descriptor check
      - no buffer and no transfer, record with the check's code in the job's turn
    * - R error on a descriptor fetch
-     - the descriptors with an error beat complete with ``FETCH`` and ``TAG`` 0, because their contents are unknown, and the others of that burst run normally
+     - the descriptors with an error beat complete with ``FETCH`` and ``TAG`` 0, because their contents are unknown, and the others of that burst run normally. If the fetch is read in two bursts and the error beat's R handshake comes before ``ARVALID`` of the second burst has risen, the fetch is cut short. The second burst is never presented, its descriptors are fetched again, and a fetch decided after it is read and dropped and its descriptors are fetched again as well
    * - R error during a load
      - no read burst of the job is presented on AR for the first time later than two cycles after the error beat is accepted, read bursts already issued are received and dropped, nothing is written to ``DST``, record with ``LOAD``
    * - B error on an output burst

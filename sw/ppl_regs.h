@@ -134,6 +134,6 @@ static inline int8_t ppl_cpl_exponent(const ppl_cpl_t *record)
 #define PPL_ERR_FETCH           6u
 #define PPL_ERR_LOAD            7u
 #define PPL_ERR_DRAIN           8u
-#define PPL_ERR_NOT_SUPPORTED   9u
+/* codes 9 to 15 are reserved and never written */
 
 #endif
