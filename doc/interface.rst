@@ -454,7 +454,7 @@ Reads carry descriptor fetches and loads, and writes carry outputs and completio
      - one single-beat burst (``ARLEN`` or ``AWLEN`` 0) per sample
      - 1
 
-An output sets ``WSTRB`` only on the bytes of its own samples, so the words between samples are never written, and no write beat has all its strobes clear. At strides of 1 to 4 the bursts of a load or an output carry one beat a cycle. Take a memory that holds every READY high, presents the R beats of a burst on consecutive cycles from 20 to 100 cycles after its AR handshake, and returns each B up to 99 cycles after the last W beat of its burst. The R beats of a load, and the W beats of an output, then follow one a cycle from the first data beat of the job to its last, so the job moves 4 / S samples a cycle. The one exception is the output of a precoding size, which loses up to 3 cycles (2^a * 3^b) or 11 cycles (with a factor of 5) where neighbouring outputs share a bank. At strides of 5 or more each sample costs a single-beat burst, so a load or an output moves at most one sample a cycle, and the eight outstanding bursts of each direction bound it further. Take a memory that presents the R beat of a burst L cycles after its AR handshake and the B of a burst L cycles after its W handshake, and that holds ``ARREADY``, ``AWREADY`` and ``WREADY`` high. While no other burst of the same direction is outstanding, the AR of load burst k + 8 is then presented at most max(8, L + 1) cycles after the AR of burst k, and the W beat of output burst k + 8 at most max(8, L + 2) cycles after the W beat of burst k. A load therefore moves at least 8 samples per (L + 1) cycles and an output at least 8 samples per (L + 2) cycles, or one sample a cycle where L is below 7. The extra cycle of a load is the AR output register, which presents a burst in the cycle after the R beat that freed its slot. An output adds the W output register, which presents each W beat one cycle after its AW at the earliest. The output rate is counted on W beats because up to eight AWs of an output can be presented before its first sample is ready.
+An output sets ``WSTRB`` only on the bytes of its own samples, so the words between samples are never written, and no write beat has all its strobes clear. At strides of 1 to 4 the bursts of a load or an output carry one beat a cycle. Take a memory that holds every READY high, presents the R beats of a burst on consecutive cycles from 20 to 100 cycles after its AR handshake, and returns each B up to 99 cycles after the last W beat of its burst. The R beats of a load, and the W beats of an output, of a job that has its channel to itself then follow one a cycle from the first data beat of the job to its last, so the job moves 4 / S samples a cycle. The one exception is the output of a precoding size, which loses up to 3 cycles (2^a * 3^b) or 11 cycles (with a factor of 5) where neighbouring outputs share a bank. At strides of 5 or more each sample costs a single-beat burst, so a load or an output moves at most one sample a cycle, and the eight outstanding bursts of each direction bound it further. Take a memory that presents the R beat of a burst L cycles after its AR handshake and the B of a burst L cycles after its W handshake, and that holds ``ARREADY``, ``AWREADY`` and ``WREADY`` high. While no other burst of the same direction is outstanding, the AR of load burst k + 8 is then presented at most max(8, L + 1) cycles after the AR of burst k, and the W beat of output burst k + 8 at most max(8, L + 2) cycles after the W beat of burst k. A load therefore moves at least 8 samples per (L + 1) cycles and an output at least 8 samples per (L + 2) cycles, or one sample a cycle where L is below 7. The extra cycle of a load is the AR output register, which presents a burst in the cycle after the R beat that freed its slot. An output adds the W output register, which presents each W beat one cycle after its AW at the earliest. The output rate is counted on W beats because up to eight AWs of an output can be presented before its first sample is ready.
 
 A job with ``FENCE`` set presents no read of its input on AR until the write response of every earlier job's completion record has been accepted. A fenced job that fails a descriptor check, or that follows only completed jobs, is not delayed. Jobs keep their fetch order across ring resizes, and a resize needs ``STATUS.IDLE``, so a fenced job fetched after a resize follows only completed jobs.
 
