@@ -217,9 +217,9 @@ Where a software write and a hardware update meet on one register at the same ed
 Descriptor ring
 ---------------
 
-While ``CTRL.ENABLE`` is 1 and the fetch index differs from ``DRING_PROD``, the engine fetches descriptors from ``DRING_BASE + 32 * (index mod 2^LOG2)``. It keeps at most eight fetched descriptors that have not yet entered the load stage. ``DRING_CONS`` advances when a descriptor's data has arrived, after which software can reuse its slot. The engine treats every index from its fetch index up to ``DRING_PROD`` as posted, where the fetch index is ``DRING_CONS`` plus the descriptors of fetches still under way, and it does not compare ``DRING_PROD`` with the ring size. Software must therefore only advance ``DRING_PROD`` and must keep ``DRING_PROD - DRING_CONS`` at or below the ring size. A ``DRING_PROD`` further ahead makes the engine fetch a slot once on every lap, with whatever the slot holds at that time. A ``DRING_PROD`` behind the fetch index counts as (``DRING_PROD`` - fetch index) mod 2^16 posted descriptors, which the engine fetches lap after lap until its fetch index reaches ``DRING_PROD``.
+While ``CTRL.ENABLE`` is 1 and the fetch index differs from ``DRING_PROD``, the engine fetches descriptors from ``DRING_BASE + 32 * (index mod 2^LOG2)``. Fetched descriptors wait for the load stage in a queue of eight places and then in a single register, so up to nine descriptors can have arrived that the load stage has not yet taken. ``DRING_CONS`` advances when a descriptor's data has arrived, after which software can reuse its slot. The engine treats every index from its fetch index up to ``DRING_PROD`` as posted, where the fetch index is ``DRING_CONS`` plus the descriptors of fetches still under way, and it does not compare ``DRING_PROD`` with the ring size. Software must therefore only advance ``DRING_PROD`` and must keep ``DRING_PROD - DRING_CONS`` at or below the ring size. A ``DRING_PROD`` further ahead makes the engine fetch a slot once on every lap, with whatever the slot holds at that time. A ``DRING_PROD`` behind the fetch index counts as (``DRING_PROD`` - fetch index) mod 2^16 posted descriptors, which the engine fetches lap after lap until its fetch index reaches ``DRING_PROD``.
 
-A fetch takes n descriptors, the smallest of 8, the number of posted descriptors, the number of slots from the fetch index to the end of the ring, and the number F of free places among the eight the engine keeps. The n descriptors are read as one AR burst of 2n beats, or as two bursts where they cross a 256-byte boundary. The engine decides a fetch at the first edge at which all of these hold:
+A fetch takes n descriptors, the smallest of 8, the number of posted descriptors, the number of slots from the fetch index to the end of the ring, and the number F of free places in the queue. A fetch decision takes one place for each of its descriptors. A descriptor frees its place at the edge at which it moves on to the register, which is an edge at which the register is empty or the load stage takes the job the register holds. A fetch cut short by an R error, and a fetch read and dropped behind it, free the places of the descriptors they did not return when they end. The load stage holds two jobs and starts their loads in job order, so at most eleven fetched descriptors that pass the checks are waiting for the first AR of their load. A rejected descriptor takes a place, the register and one of the two jobs of the load stage in the same way, but starts no load. The n descriptors are read as one AR burst of 2n beats, or as two bursts where they cross a 256-byte boundary. The engine decides a fetch at the first edge at which all of these hold:
 
 * ``CTRL.ENABLE`` is 1 and n is nonzero, with the register values that the timing table under Register access rules makes visible to fetch decisions.
 * No fetch was decided at either of the two edges before, and no fetch cut short by an R error ended at either of them.
