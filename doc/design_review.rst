@@ -122,3 +122,13 @@ The plan was reviewed before design work began by reviewers who had only the req
      - high
      - The pool's port stage permutes the lanes of the two compute ports into bank order with a one-hot select per bank and registers them as before. The load and drain ports already present lane k to bank k, which the pool asserts. Bank k of buffer b chooses among the bank-k streams of the four ports by the buffer that each port selects, so a request net reaches four banks instead of 32. The drain's read return needs no select from bank to lane.
      - ``make test-buffers-pool``, ``make test-top``, the buffer-ownership proof of ``make formal`` and the layout of the pool (``make pnr-ppl_buffer_pool``)
+   * - 23
+     - The layout table script stopped without a message when the flow's report step failed (a missing ``6_final.sdc``, a corrupt SPEF line), printed a garbled runtime or peak memory as it found it, named a reduced unit after its full module, and judged sign-off on slack rounded to 0.1 ps, so a slack between -0.05 and 0 ps passed.
+     - medium
+     - ``syn/pnr/table.sh`` reports the failed step and its first error, checks the form of every figure it prints, and judges sign-off on the unrounded worst slack that ``report.tcl`` now prints with the row, which carries the unit's own name.
+     - the table over a scratch copy of the pool bank's run with ``6_final.sdc`` removed, the SPEF's line 20 garbled and the runtime and peak memory lines garbled, each of which failed with its message
+   * - 24
+     - The interface specification gave no latency from a port event to the register state it changes, no reference edge for the ``CRING_CONS`` rule, no timing of the register slave, an eight-descriptor fetch bound where the engine holds nine, and an error code 9 that the register header named but the engine never writes.
+     - medium
+     - ``doc/interface.rst`` gives the register slave's commit edge, a table of the edges from each event to its effect, the fetch decision rule, the fetch bound of eight queued places and one register, the overlap and aliasing outcomes and the exact address arithmetic of the descriptor check. ``sw/ppl_regs.h`` no longer defines code 9.
+     - ``read_update``, ``status_race``, ``ring_indices``, ``fence``, ``regs``, ``in_place`` and ``fetch_limit`` of ``make test-top``, whose printed latencies match the table
