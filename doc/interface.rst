@@ -669,7 +669,7 @@ Output
 
 Output sample k, for k = 0 to N-1, is taken from the final word at storage index t = (k mod N2) + N2 * (k mod N3) + N2 * N3 * (k mod N5), the Chinese remainder map. Each group's passes leave its transform in natural order, so output samples leave the engine in natural order of k. For the final word (w_i, w_q) at that index the sample is (sat_16(sh(w_i, s_out)), sat_16(sh(w_q', s_out))), where w_q' = w_q for a forward job and -w_q for an inverse job, negated exactly before the shift. The block exponent is e = E + s_out, so output * 2^e approximates the transform of the integer input.
 
-``PEAK`` is the largest |v| over both components v of every output sample. ``SAT_COUNT`` counts the saturation events of the operand, store and output conversions of the job, and holds at 65,535.
+``PEAK`` is the largest magnitude of either component of every output sample. ``SAT_COUNT`` counts the saturation events of the operand, store and output conversions of the job, and holds at 65,535.
 
 Fixed and unscaled modes
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -679,7 +679,7 @@ In fixed mode s_p is ``PASS_SHIFT`` field p, a right shift of 0 to 7, and s_out 
 Accuracy
 ~~~~~~~~
 
-Accuracy is measured against a double-precision DFT of the same integer input, with the output scaled by 2^e. For complex Gaussian input 12 dB below full scale in dynamic mode the specification's limits are an SQNR of 76 dB at every power-of-two size and 72 dB at every precoding size, and for a full-scale bin-centred tone 70 dB. By the triangle inequality an SQNR of S dB bounds the output energy, so sum |X|^2 * 4^e / (N * sum |x|^2) lies within (1 +/- 10^(-S/20))^2. At 76 dB that is 1 +/- 3.2 * 10^(-4), which is the Parseval limit.
+Accuracy is measured against a double-precision DFT of the same integer input, with the output scaled by 2^e. For complex Gaussian input 12 dB below full scale in dynamic mode the specification's limits are an SQNR of 76 dB at every power-of-two size and 72 dB at every precoding size, and for a full-scale bin-centred tone 70 dB. By the triangle inequality an SQNR of S dB bounds the output energy, so the ratio of the output energy times 4^e to N times the input energy lies within (1 +/- 10^(-S/20))^2. At 76 dB that is 1 +/- 3.2 * 10^(-4), which is the Parseval limit.
 
 A full-scale tone between bins spreads over every output bin, and 16-bit output rounding alone then limits SQNR to about 62 to 65 dB at 4,096 points. Such tones are measured for information only.
 
