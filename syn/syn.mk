@@ -60,6 +60,9 @@ PNR_ARGS_ppl_buffer_pool_reduced = $(PNR_ARGS_ppl_buffer_pool) VERILOG_TOP_PARAM
 # 10 rows and 32 slots, which keep the bank pick, the crossbar and the retire logic.
 PNR_ARGS_ppl_load_window_reduced = VERILOG_TOP_PARAMS='Rows 10'
 PNR_ARGS_ppl_drain_window_reduced = VERILOG_TOP_PARAMS='Slots 32'
+# At 45 % and 0.60 the reduced drain window's detailed router ended its first iteration with
+# 14,628 violations on M2 and M3 usage near 50 %, so it gets a looser die, as the twiddle unit does.
+PNR_ARGS_ppl_drain_window_reduced += CORE_UTILIZATION=30 PLACE_DENSITY=0.45
 # the load stage builds its window with 20 rows
 PNR_ARGS_ppl_load_window = VERILOG_TOP_PARAMS='Rows 20'
 
