@@ -3,6 +3,10 @@ class ppl_test_read_update extends ppl_tb_test;
   localparam int MaxOffset = 2;
   localparam int unsigned MeetRepeats = 4;
 
+  // edges from a record's B handshake to its register updates
+  localparam int unsigned CringProdLatency = 1;
+  localparam int unsigned IrqLatency = 2;
+
   longint unsigned latency;
   bit calibrated;
   // counter updates as the last read accept that returns the old value
@@ -34,6 +38,11 @@ class ppl_test_read_update extends ppl_tb_test;
     return $sformatf("0x%03h %s", addr, error ? "ERR" : "CPL");
   endfunction
 
+  // ERR_COUNT moves with IRQ_STATUS
+  function int unsigned spec_latency(logic [LiteAddrWidth-1:0] addr);
+    return (addr == RegCringProd) ? CringProdLatency : IrqLatency;
+  endfunction
+
   // job whose record response is due at a known cycle
   task start_job(bit error, logic [LiteAddrWidth-1:0] addr, output ppl_tb_job job,
                  output logic [31:0] old_value, output logic [31:0] new_value,
@@ -62,9 +71,10 @@ class ppl_test_read_update extends ppl_tb_test;
 
   // Back-to-back reads from a shifted start until the counter update is pinned to one cycle.
   task calibrate_counter(bit error, logic [LiteAddrWidth-1:0] addr);
-    string  key = counter_key(addr, error);
+    string key = counter_key(addr, error);
     longint low = -1000;
     longint high = 1000;
+    int unsigned expected = spec_latency(addr);
     for (int unsigned phase = 0; phase < 8 && low != high; phase++) begin
       ppl_tb_job job;
       ppl_tb_lite_txn reads[$];
@@ -84,8 +94,15 @@ class ppl_test_read_update extends ppl_tb_test;
         env.lite.post(txn);
       end
       for (int unsigned polls = 0; polls < 2000 && !reads[$].done; polls++) env.cycles(1);
+      for (int unsigned polls = 0; polls < 2000 && !job.record_acked; polls++) env.cycles(1);
+      if (!job.record_acked) begin
+        ppl_tb_log::error($sformatf("%s: no B handshake for the record", job.describe()));
+        return;
+      end
+
+      // accepts counted from the record's B handshake
       foreach (reads[k]) begin
-        longint accept = longint'(reads[k].accept_cycle) - longint'(due);
+        longint accept = longint'(reads[k].accept_cycle) - longint'(job.record_b_cycle);
         if (!reads[k].done || reads[k].resp != RespOkay) begin
           ppl_tb_log::error($sformatf("%s: poll %0d failed", key, k));
         end else if (reads[k].rdata == old_value) begin
@@ -102,7 +119,6 @@ class ppl_test_read_update extends ppl_tb_test;
               ));
         end
       end
-      for (int unsigned polls = 0; polls < 2000 && !job.record_acked; polls++) env.cycles(1);
       env.cycles(8);
       collect();
     end
@@ -116,8 +132,14 @@ class ppl_test_read_update extends ppl_tb_test;
       return;
     end
     update_latency[key] = high;
-    $display("read_update: register %s updates %0d cycles after the record response is due", key,
+    $display("read_update: register %s updates %0d cycles after the record's B handshake", key,
              high);
+    fail_if(high != expected, $sformatf(
+            "register %s updated %0d edges after the record's B handshake, expected %0d",
+            key,
+            high,
+            expected
+            ));
   endtask
 
   // A read aimed near the cycle in which a record response sets IRQ_STATUS, and the read
@@ -163,6 +185,16 @@ class ppl_test_read_update extends ppl_tb_test;
       ppl_tb_log::error($sformatf("%s: irq_o never rose for IRQ_STATUS.%s", job.describe(), field));
       return;
     end
+    if (!job.record_acked) begin
+      ppl_tb_log::error($sformatf("%s: no B handshake for the record", job.describe()));
+      return;
+    end
+    fail_if(rise != job.record_b_cycle + IrqLatency, $sformatf(
+            "%s: irq_o rose %0d edges after the record's B handshake, expected %0d",
+            job.describe(),
+            longint'(rise) - longint'(job.record_b_cycle),
+            IrqLatency
+            ));
     if (!calibrated) begin
       latency = rise - due;
       calibrated = 1;
@@ -175,6 +207,7 @@ class ppl_test_read_update extends ppl_tb_test;
         ));
 
     if (addr == RegIrqStatus) update = rise;
+    else update = job.record_b_cycle + update_latency[key];
     if (first.accept_cycle == update) at_update[key]++;
     if (first.accept_cycle == update + 1) after_update[key]++;
     if (addr == RegIrqStatus) begin

@@ -1,6 +1,12 @@
 class ppl_test_ring_indices extends ppl_tb_test;
   localparam int unsigned SettleCycles = 3000;
 
+  // A register write commits at the edge at which its BVALID rises. From a DRING_PROD
+  // commit the first fetch decision is three edges on and its AR two more, and from a
+  // CRING_CONS commit the record start is one edge on and its AW two more.
+  localparam int unsigned FetchLatency = 5;
+  localparam int unsigned RecordLatency = 3;
+
   // first presentations by falling-edge cycle
   longint unsigned fetch_cycles[$];
   longint unsigned fetch_addrs[$];
@@ -50,9 +56,9 @@ class ppl_test_ring_indices extends ppl_tb_test;
     return env.gen.legal_size(ppl_tb_sizes::make(2, 1), env.rng.chance(50));
   endfunction
 
-  // A doorbell reaches the fetch decisions from the second cycle after its B is first
-  // presented, so no fetch of a slot it posts can be presented earlier.
-  task doorbell();
+  // No fetch of a slot that a doorbell posts can be presented before FetchLatency edges
+  // after its BVALID rises, and on an idle engine the fetch comes exactly then.
+  task doorbell(bit idle);
     ppl_tb_lite_txn txn = new();
     bit [15:0] first = env.sw.kicked;
     int unsigned count = 16'(env.sw.prod - env.sw.kicked);
@@ -98,6 +104,20 @@ class ppl_test_ring_indices extends ppl_tb_test;
             fetch,
             response
             ));
+    if (idle)
+      fail_if(fetch != response + FetchLatency, $sformatf(
+              "descriptor %0d fetched %0d edges after the DRING_PROD write's BVALID rose on an idle engine, expected %0d",
+              first,
+              longint'(fetch) - longint'(response),
+              FetchLatency
+              ));
+    else
+      fail_if(fetch < response + FetchLatency, $sformatf(
+              "descriptor %0d fetched %0d edges after the DRING_PROD write's BVALID rose, expected at least %0d",
+              first,
+              longint'(fetch) - longint'(response),
+              FetchLatency
+              ));
     if (fetch - response < closest_fetch) closest_fetch = fetch - response;
     doorbells_checked++;
   endtask
@@ -112,7 +132,7 @@ class ppl_test_ring_indices extends ppl_tb_test;
       for (int unsigned batch = 0; batch < 1 + round % 3; batch++) begin
         int unsigned count = env.rng.range(1, 2);
         for (int unsigned k = 0; k < count; k++) env.sw.post(next_job());
-        doorbell();
+        doorbell(batch == 0);
       end
       env.sw.run_jobs(none);
       env.sw.wait_idle();
@@ -123,10 +143,11 @@ class ppl_test_ring_indices extends ppl_tb_test;
   endtask
 
   // A doorbell followed at once by a write that clears ENABLE. The doorbell reaches the
-  // fetch decisions two cycles after its B and ENABLE stops them from the cycle of the
-  // second B, so with the two B's three cycles apart exactly one cycle may decide a fetch,
-  // and an idle engine must take it. A close stop presents its AW and W while the doorbell
-  // waits for its B, and the doorbell's BREADY delay then sets the gap.
+  // fetch decisions three edges after its commit and the commit of the ENABLE clear is the
+  // last edge that decides a fetch, so with the two commits three edges apart exactly one
+  // edge may decide a fetch, and an idle engine must take it. A close stop presents its AW
+  // and W while the doorbell waits for its B, and the doorbell's BREADY delay then sets the
+  // gap.
   task stop_after_doorbell(bit close, int unsigned ready_delay);
     ppl_tb_job none[$];
     ppl_tb_lite_txn kick = new();
@@ -139,6 +160,7 @@ class ppl_test_ring_indices extends ppl_tb_test;
     longint unsigned kick_response = 0;
     longint unsigned stop_response = 0;
     longint unsigned gap;
+    longint unsigned fetch = 0;
     bit fetched = 0;
     logic [31:0] consumed;
     logic [31:0] produced;
@@ -174,8 +196,12 @@ class ppl_test_ring_indices extends ppl_tb_test;
     for (int unsigned f = fetches_before; f < fetch_cycles.size(); f++) begin
       int unsigned low = int'((fetch_addrs[f] - env.sw.dring_base) >> 5);
       int unsigned high = low + (fetch_lens[f] + 1) / 2;
-      for (int unsigned n = 0; n < count; n++)
-      if ((first + n) % slots >= low && (first + n) % slots < high) fetched = 1;
+      for (int unsigned n = 0; n < count; n++) begin
+        if ((first + n) % slots >= low && (first + n) % slots < high) begin
+          if (!fetched) fetch = fetch_cycles[f];
+          fetched = 1;
+        end
+      end
     end
     gap = stop_response - kick_response;
     stops[int'(gap)] = stops.exists(int'(gap)) ? stops[int'(gap)] + 1 : 1;
@@ -183,8 +209,8 @@ class ppl_test_ring_indices extends ppl_tb_test;
       stops_fetched[int'(gap)] = stops_fetched.exists(int'(gap)) ? stops_fetched[int'(gap)] + 1 : 1;
     env.sw.read_reg(RegDringCons, consumed);
 
-    // The new DRING_PROD is used from two cycles after its B and no fetch is decided from
-    // the B of the ENABLE clear on, so a gap under three leaves no cycle to fetch in.
+    // The new DRING_PROD is used from three edges after its commit and no fetch is decided
+    // after the commit of the ENABLE clear, so a gap under three leaves no edge to fetch in.
     fail_if(gap < 3 && fetched, $sformatf(
             "descriptors %0d to %0d fetched with ENABLE cleared %0d cycles after the doorbell",
             first,
@@ -196,6 +222,12 @@ class ppl_test_ring_indices extends ppl_tb_test;
             consumed[15:0],
             first,
             env.sw.prod - 1
+            ));
+    fail_if(fetched && fetch != kick_response + FetchLatency, $sformatf(
+            "descriptor %0d fetched %0d edges after the DRING_PROD write's BVALID rose on an idle engine, expected %0d",
+            first,
+            longint'(fetch) - longint'(kick_response),
+            FetchLatency
             ));
     fail_if(16'(consumed[15:0] - first) > count, $sformatf(
             "DRING_CONS %0d after the doorbell for descriptors %0d to %0d",
@@ -255,6 +287,7 @@ class ppl_test_ring_indices extends ppl_tb_test;
     ppl_tb_lite_txn txn = new();
     int unsigned first = env.sb.next_record;
     int unsigned seen = record_cycles.size();
+    longint unsigned response = 0;
     logic [31:0] produced;
 
     env.sb.cring_cons = value;
@@ -264,6 +297,8 @@ class ppl_test_ring_indices extends ppl_tb_test;
     txn.eager = env.rng.chance(50);
     env.lite.submit(txn);
     fail_if(txn.resp != RespOkay, "CRING_CONS write failed");
+    foreach (lite_b_cycles[k]) if (lite_b_cycles[k] < txn.done_cycle) response = lite_b_cycles[k];
+    fail_if(response == 0, "no B seen for the CRING_CONS write");
     env.cycles(SettleCycles);
 
     fail_if(env.sb.next_record != first + records, $sformatf(
@@ -291,6 +326,14 @@ class ppl_test_ring_indices extends ppl_tb_test;
               ));
       if (record_cycles[seen] - txn.accept_cycle < closest_record)
         closest_record = record_cycles[seen] - txn.accept_cycle;
+
+      // records wait on a full ring with the write side free
+      fail_if(records > 0 && record_cycles[seen] != response + RecordLatency, $sformatf(
+              "record %0d presented %0d edges after the CRING_CONS write's BVALID rose, expected %0d",
+              first,
+              longint'(record_cycles[seen]) - longint'(response),
+              RecordLatency
+              ));
     end
   endtask
 

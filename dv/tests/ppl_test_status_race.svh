@@ -4,6 +4,9 @@ class ppl_test_status_race extends ppl_tb_test;
   localparam int MaxOffset = 3;
   localparam int unsigned MeetRepeats = 4;
 
+  // edges from a record's B handshake to IRQ_STATUS, ERR_STATUS and irq_o
+  localparam int unsigned SetLatency = 2;
+
   // the window once, then the meet and its neighbours until the meet has MeetRepeats runs
   int offsets[$];
 
@@ -117,6 +120,11 @@ class ppl_test_status_race extends ppl_tb_test;
               "irq_o rose in cycle %0d, record response in cycle %0d", rise, jobs[0].record_b_cycle
               ));
       sets.push_back(rise - jobs[0].record_b_cycle);
+      fail_if(rise != jobs[0].record_b_cycle + SetLatency, $sformatf(
+              "irq_o rose %0d edges after the record's B handshake, expected %0d",
+              longint'(rise) - longint'(jobs[0].record_b_cycle),
+              SetLatency
+              ));
       post_at(env.vif.cycle + 1, RegIrqStatus, 1, txn);
       start = env.vif.cycle;
       while (!txn.done) env.cycles(1);
@@ -124,6 +132,7 @@ class ppl_test_status_race extends ppl_tb_test;
       fall = edge_after(irq_falls, start);
       fail_if(fall == 0, "irq_o stayed high after CPL was cleared");
       clears.push_back(fall - start);
+      check_clear_edge(fall, txn, "CPL");
     end
     set_latency   = sets[0];
     clear_latency = clears[0];
@@ -139,6 +148,15 @@ class ppl_test_status_race extends ppl_tb_test;
     $display("status_race: irq_o rises %0d cycles after a record response, falls %0d after a write",
              set_latency, clear_latency);
   endtask
+
+  // The write before has had its B, so the commit is one edge after the AW and W handshakes.
+  function void check_clear_edge(longint unsigned fall, ppl_tb_lite_txn txn, string field);
+    fail_if(fall != 0 && fall != txn.accept_cycle + 1, $sformatf(
+            "irq_o fell %0d edges after the AW and W handshakes of the IRQ_STATUS.%s clear, expected 1",
+            longint'(fall) - longint'(txn.accept_cycle),
+            field
+            ));
+  endfunction
 
   // A W1C write of CPL or ERR aimed at the cycle the job's record sets it. The set must
   // survive a clear in the same or an earlier cycle, so irq_o rises for every record.
@@ -175,6 +193,12 @@ class ppl_test_status_race extends ppl_tb_test;
                         clear_cycle
                         ));
     end else begin
+      fail_if(set_cycle != job.record_b_cycle + SetLatency, $sformatf(
+              "%s: irq_o rose %0d edges after the record's B handshake, expected %0d",
+              job.describe(),
+              longint'(set_cycle) - longint'(job.record_b_cycle),
+              SetLatency
+              ));
       expected = clear_cycle <= set_cycle;
       if (clear_cycle == set_cycle) met[error]++;
       if (!expected) begin
@@ -185,6 +209,7 @@ class ppl_test_status_race extends ppl_tb_test;
             fall != 0 && fall != clear_cycle, $sformatf(
             "IRQ_STATUS.%s clear took effect in cycle %0d, expected %0d", field, fall, clear_cycle
             ));
+        check_clear_edge(fall, txn, field);
       end
       fail_if((env.vif.irq === 1'b1) != expected, $sformatf(
               "%s: irq_o is %b with IRQ_STATUS.%s set in cycle %0d and cleared in cycle %0d",
@@ -290,8 +315,13 @@ class ppl_test_status_race extends ppl_tb_test;
       if (due == 0) return;
       while (env.vif.cycle < due - 8 + phase) @(negedge env.vif.clk);
       post_reads(RegErrStatus, 40, reads);
-      bracket(reads, {first_index, 16'h0000}, {16'(job.number), 16'h0001}, due, "record failure",
-              set_low, set_high);
+      for (int unsigned polls = 0; polls < 2000 && !job.record_acked; polls++) env.cycles(1);
+      if (!job.record_acked) begin
+        ppl_tb_log::error($sformatf("%s: no B handshake for the record", job.describe()));
+        return;
+      end
+      bracket(reads, {first_index, 16'h0000}, {16'(job.number), 16'h0001}, job.record_b_cycle,
+              "record failure", set_low, set_high);
       collect();
       first_index = 16'(job.number);
 
@@ -325,6 +355,15 @@ class ppl_test_status_race extends ppl_tb_test;
     $display(
         "status_race: ERR_STATUS set %0d cycles after a record response, cleared %0d after its write is accepted",
         err_set_latency, err_clear_latency);
+    fail_if(err_set_latency != SetLatency, $sformatf(
+            "ERR_STATUS set %0d edges after the record's B handshake, expected %0d",
+            err_set_latency,
+            SetLatency
+            ));
+    fail_if(err_clear_latency != 1, $sformatf(
+            "ERR_STATUS cleared %0d edges after the AW and W handshakes of its write, expected 1",
+            err_clear_latency
+            ));
   endtask
 
   // A clear of CPL_WRITE_ERR in the cycle of a new failure or earlier leaves the bit set
@@ -348,6 +387,7 @@ class ppl_test_status_race extends ppl_tb_test;
     finish_write(txn, job);
     collect();
 
+    set_cycle   = job.record_b_cycle + err_set_latency;
     clear_cycle = txn.accept_cycle + err_clear_latency;
     if (clear_cycle == set_cycle) err_met++;
     if (clear_cycle <= set_cycle) begin
