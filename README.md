@@ -74,7 +74,8 @@ Outside CI, `make regress SEEDS=n COVERAGE=` runs every top-level test, or those
 | drain idle cycles between back-to-back 12-point jobs | at most 2 | 3 (drain testbench) | `make test-buffers-drain` |
 | client rate at strides 1 to 4, load and output | one beat a cycle, except the precoding drain losses above | one beat a cycle | `make test-top` (stride_rate) |
 | rate at strides of 5 or more, L-cycle memory | 8 samples per (L + 1) cycles (load), per (L + 2) cycles (output) | the specification's bound | `make test-top` (stride_rate), `make test-dma-rate` |
-| top-level tests on fresh seeds, 2 per test (commit 4311b34) | 50 runs, 48 passed, 2 known issues (`stride_rate` on the known drain loss), 0 failed | no failure outside the known issues | `make regress SEEDS=2 COVERAGE=` |
+| top-level tests on fresh seeds, 3 per test, on the release RTL (commit 6fdfaef) | 111 runs of 37 tests, 108 passed, 3 known issues (`stride_rate` on the known drain loss), 0 failed | no failure outside the known issues | `make regress SEEDS=3 COVERAGE=` |
+| the reset, error, aliasing and back-pressure tests on 6 more fresh seeds each (commit 6fdfaef) | 42 runs of `reset_cut`, `drain_error`, `twin_error`, `in_place`, `overlap_inputs`, `interleaved_outputs` and `backpressure`, 42 passed | no failure | `make regress SEEDS=6 COVERAGE= REGRESS_TESTS=...` |
 | top-level tests on fresh seeds, 40 per test (commit 84f051e, before the known-failure match and the kernel's port registers) | 968 runs, 928 passed, 40 failed, every failure `stride_rate` on the known drain loss | no failure outside the known issues | `make regress SEEDS=40 COVERAGE=` |
 | line and branch coverage, unit and top-level suites merged | 99.3 % of lines, 99.5 % of branches | 90 % | `make coverage` |
 | cover points of the test plan | 336 of 336 bins hit | every bin | `make coverage` |
@@ -127,11 +128,11 @@ The full buffer pool missed and the reduced pool was stopped on the detailed rou
 
 | unit | attempts | best figure | what stopped it |
 |---|---|---|---|
-| ppl_buffer_pool (24,289 cells after synthesis with 96 macros, 33,684 um^2, 27 % after global routing) | 3 with the broadcast crossbar, 2 with the bank-order crossbar, missed | +43.2 ps WC setup after global routing with no overflow, 1.39 m of wire (commit 36a49f6) | the detailed router needs more memory than the machine has. Its memory rises with the routed fraction of the die. With the bank-order crossbar the first attempt (eight router threads) was killed by the kernel at 12.2 GB before 10 % of its first iteration, because three small layouts and the gate-level run were beside it. The second was resumed from the same global routing with six threads. The machine ran out of memory once more while the load map's detailed router was still beside it, and the kernel killed that router instead. The pool had 0 violations at 10 % of the first iteration at 14.3 GB, and it was stopped at 20.2 GB after 11 minutes of routing, with only the gate-level run (2 GB) left beside it, to keep that run alive. The broadcast crossbar's three attempts had reached 21 GB in track assignment. |
-| ppl_buffer_pool_reduced (21,739 cells after synthesis with 64 macros, 6,981 um^2, 27 % after global routing) | 2 with the broadcast crossbar, 1 with the bank-order crossbar | +212.4 ps WC setup after global routing with no overflow, 0.49 m of wire (commit 9fcacaa) | with the bank-order crossbar and eight router threads its detailed router had 0 violations at 10 % and at 20 % of the first iteration, at 5.5 GB and 9.4 GB. It was held whenever the small layouts beside it needed the memory, and stopped at 10.9 GB to leave the machine to the CI run before landing. The memory rose by about 0.4 GB per percent routed, so the whole first iteration would need more than the machine has unless it levels off. The broadcast crossbar's two attempts reached 21.4 GB and 22.5 GB at 70 % of the first iteration with 32,858 violations. |
+| ppl_buffer_pool (24,289 cells after synthesis with 96 macros, 33,684 um^2, 27 % after global routing) | 3 with the broadcast crossbar, 2 with the bank-order crossbar, missed | +43.2 ps WC setup after global routing with no overflow, 1.39 m of wire (commit 36a49f6) | with the bank-order crossbar the first attempt (eight router threads) was killed for memory at 12.2 GB before 10 % of its first iteration, with three small layouts and the gate-level run beside it. The second, resumed from the same global routing with six threads, had 0 violations at 10 % at 14.3 GB and was stopped at 20.2 GB, with the gate-level run beside it. The router holds every tile of a batch until the batch ends, so its memory follows the die area and levels off part way through the first iteration (see the reduced pool). The full pool's die is 4.8 times the reduced pool's, so its router holds more tiles at once, and it has not been run alone to its peak. The broadcast crossbar's three attempts had reached 21 GB in track assignment. |
+| ppl_buffer_pool_reduced (21,739 cells after synthesis with 64 macros, 6,981 um^2, 27 % after global routing) | 2 with the broadcast crossbar, 2 with the bank-order crossbar, missed | +212.4 ps WC setup after global routing with no overflow, 0.49 m of wire (commit 9fcacaa). Detailed routing: 16,038 violations after the first iteration (49 minutes, four threads, 14.8 GB peak) and 13,256 at 30 % of the second | the detailed router does not converge in the time a session gives it. With the bank-order crossbar the first attempt was stopped at 20 % of its first iteration at 10.9 GB to leave the machine to the CI run. The second ran alone with four threads: its memory climbed by about 0.4 GB per percent over the first 30 % of the first iteration and then levelled off, so memory is not what stops it. It was stopped after 70 minutes of detailed routing to leave the machine to the windows and the kernel. The broadcast crossbar's two attempts reached 21.4 GB and 22.5 GB at 70 % of the first iteration with 32,858 violations. |
 | ppl_butterfly_kernel (44,796 cells, 6,510.5 um^2, 45.9 %) | 2, missed | routed with 0 unrouted nets and 0 DRC: WC setup +147.1, WC hold -1.6, BC setup +894.7, BC hold +0.7 (2:20:13, 15.1 GB, from commit ecb6bd9, whose kernel logic is the current one, its assertions aside) | the first attempt's detailed router was killed for memory at 13 GB beside other layouts, and its failing setup paths through the ports were fixed in the RTL at unchanged latency. The second attempt misses hold at WC by 1.6 ps on the input `term_im_i[61]`, whose minimum delay is referred to a register on a clock leaf 10 ps earlier than the capturing one (`doc/synthesis.rst`). A third run with `HOLD_SLACK_MARGIN=15` for this unit (now in `syn/syn.mk`) has not been made, because its detailed router needs about 15 GB and could not share the machine with the pool. |
-| ppl_twiddle (22,580 cells) | 2, missed, and a third stopped in detailed routing | +273.6 ps WC setup after global routing in the first two attempts (commit ecb6bd9, before its address and table selects were given resets), +257.3 ps in the third at 29 % utilization (commit 45bb4bb) | the detailed router did not converge in the first two at 45 % utilization and a density of 0.60. The second had 15,947 violations after its first iteration and 14,702 part way through its second. The third, at 30 % and 0.45 (`syn/syn.mk`) with three router threads, had 2,857 violations at 30 % of its first iteration after 17.5 minutes of routing, at 5.3 GB, when it was stopped to land. It had been stopped once before in global routing to leave the memory to the pool and was resumed from its clock tree. |
-| ppl_load_window_reduced (10 rows, 28,968 cells after synthesis) | 1, stopped | none | started on commit 44344c7 beside the CI run and two layouts, and stopped in global placement to land. The full window of 20 rows (about 57,000 cells) was stopped after global placement in an earlier attempt. |
+| ppl_twiddle (22,580 cells) | 2, missed, and a third stopped in detailed routing | +273.6 ps WC setup after global routing in the first two attempts (commit ecb6bd9, before its address and table selects were given resets), +257.3 ps in the third at 29 % utilization (commit 45bb4bb, whose twiddle RTL is the current one) | the detailed router did not converge in the first two at 45 % utilization and a density of 0.60. The second had 15,947 violations after its first iteration and 14,702 part way through its second. The third, at 30 % and 0.45 (`syn/syn.mk`) with three router threads, had 2,857 violations at 30 % of its first iteration after 17.5 minutes of routing, at 5.3 GB, when it was stopped to land. A fourth at 30 % was not run, because the machine went to the kernel and the windows. |
+| ppl_load_window_reduced (10 rows, 28,968 cells after synthesis, 45 %) | 2, missed | +240.6 ps WC setup after global routing with no overflow, 0.35 m of wire, M2 and M3 55 % used (commit 44344c7, whose window RTL is the current one). Detailed routing: 18,095 violations at 80 % of the first iteration after 32 minutes, four threads, 9.6 GB | the first attempt was stopped in global placement to land. The second reached detailed routing, where its violations still rose through the first iteration, and it was stopped there to leave the machine to the kernel. A looser die, as for the twiddle unit, was not tried. |
 | ppl_drain_window_reduced (32 slots, 34,033 cells after synthesis) | 0 | none | not run |
 
 The full pool and the full windows are not in `PNR_UNITS` and run only by name (`make pnr-ppl_buffer_pool`, `make pnr-ppl_load_window`, `make pnr-ppl_drain_window`). The reduced units keep all their logic at a smaller size: the reduced pool has 64 words a bank on two `fakeram_64x20` macros, with the free list, the port stage, the crossbar and the read return of all 32 banks, and the reduced windows keep their bank pick, crossbar and retire logic with fewer rows or slots. A global placement of the whole top was not run. It is not needed for the unit-by-unit layout, and its memory would crowd out the unit runs. The parents' own glue (`ppl_fft_top`, `ppl_compute`, `ppl_butterfly`, `ppl_load`, `ppl_drain` and the modules they flatten) is not laid out, and its slack is the one from `make synth`.
