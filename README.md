@@ -122,7 +122,7 @@ The complex multiplier's inputs get 15 % of the period instead of 35 % (`PNR_INP
 
 The pool bank now receives only the bank-k request of each port, so its inputs reach the macro pins through one four-way select. Routed with no hold margin (commit 9fcacaa), it missed BC hold by 4.7 ps on an input into the write data of a `fakeram7_256x32`, whose library hold time is 50 ps, against the SDC's 15 ps minimum input delay. With `HOLD_SLACK_MARGIN=15` for this unit alone the repair pads those inputs, and the row above is that run.
 
-The detailed routers of the job queue and the load map were killed for memory while the full pool routed beside them, and both were resumed from their global routing. Their runtime and peak memory therefore cover detailed routing and the stages after it, and the stages before took 26 and 23 minutes. The job queue's WC hold slack is +0.02 ps, which the table rounds to 0.0.
+The detailed routers of the job queue and the load map were killed for memory while the full pool routed beside them, and both were resumed from their global routing. Their runtime and peak memory therefore cover detailed routing and the stages after it, and the stages before took 26 and 23 minutes. The job queue's worst WC hold-side slack is +0.02 ps, which the table rounds to 0.0. It is the removal check of `rst_ni` (path group `asynchronous`), and its worst data hold slack is +1.17 ps.
 
 The full buffer pool missed and the reduced pool was stopped on the detailed router's memory, and the other units below missed after two attempts or have not finished:
 
