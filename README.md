@@ -76,6 +76,7 @@ Outside CI, `make regress SEEDS=n COVERAGE=` runs every top-level test, or those
 | rate at strides of 5 or more, L-cycle memory | 8 samples per (L + 1) cycles (load), per (L + 2) cycles (output) | the specification's bound | `make test-top` (stride_rate), `make test-dma-rate` |
 | top-level tests on fresh seeds, 3 per test, on the release RTL (commit 6fdfaef) | 111 runs of 37 tests, 108 passed, 3 known issues (`stride_rate` on the known drain loss), 0 failed | no failure outside the known issues | `make regress SEEDS=3 COVERAGE=` |
 | the reset, error, aliasing and back-pressure tests on 6 more fresh seeds each (commit 6fdfaef) | 42 runs of `reset_cut`, `drain_error`, `twin_error`, `in_place`, `overlap_inputs`, `interleaved_outputs` and `backpressure`, 42 passed | no failure | `make regress SEEDS=6 COVERAGE= REGRESS_TESTS=...` |
+| the register and ring latency tests on 8 fresh seeds each, after their latencies became checks against the specification (commit 5dc50b7) | 24 runs of `read_update`, `status_race` and `ring_indices`, 24 passed | no failure | `make regress SEEDS=8 COVERAGE= REGRESS_TESTS=...` |
 | top-level tests on fresh seeds, 40 per test (commit 84f051e, before the known-failure match and the kernel's port registers) | 968 runs, 928 passed, 40 failed, every failure `stride_rate` on the known drain loss | no failure outside the known issues | `make regress SEEDS=40 COVERAGE=` |
 | line and branch coverage, unit and top-level suites merged | 99.3 % of lines, 99.5 % of branches | 90 % | `make coverage` |
 | cover points of the test plan | 336 of 336 bins hit | every bin | `make coverage` |
