@@ -187,14 +187,14 @@ The synthesized top is far beyond what the machines here can place and route in 
 
    TMPDIR=/tmp make pnr-ppl_regs JOBS=8
 
-A unit's die is sized from its cell area at 45 % utilization. Modules with wide struct ports and little logic (``ppl_plan``, ``ppl_regs``, ``ppl_completion``, ``ppl_butterfly_cmul``) use 20 % so that the die edge holds their pins, and the buffer pool uses 25 % and a placement density of 0.45 to leave channels between its 96 macros. Its global placement runs without routability inflation, which kept reverting between the macro rows. The buffer pool does not fit the detailed router of a 24 GB machine, at full or at reduced depth. With the broadcast crossbar, in which every bank selected from all four ports times eight lanes, track assignment alone took the full pool to 21 GB, and the reduced pool reached 21 to 22 GB at 70 % of the first iteration with 32,858 violations. With the bank-order crossbar the full pool synthesizes to 24,289 cells and closes global routing with no overflow and +43.2 ps at WC, and its track assignment peaks at 3.2 GB. Its detailed router then grew to 14.3 GB at 10 % of the first iteration with 0 violations (six threads), and it was stopped at 20.2 GB. The reduced pool of 64 words a bank (21,739 cells, ``VERILOG_TOP_PARAMS`` sets ``Depth``, each bank on two ``fakeram_64x20`` macros) closes global routing with +212.4 ps. Run alone with four router threads, its detailed router climbed by about 0.4 GB per percent over the first 30 % of the first iteration and then levelled off, and it peaked at 14.8 GB. The router holds every tile of a batch until the batch ends, so its memory follows the die area rather than the cell count, and the pool's die is large because of the 4 um halos around its 64 macros. Memory is therefore not what stops the reduced pool. Its router ended the first iteration with 16,038 violations after 49 minutes and had 13,256 at 30 % of the second, and it was stopped there to leave the machine to the reduced load and drain windows and the kernel. It keeps the free list, the port stage, the crossbar and the read return of all 32 banks, and differs from the full pool only in the offset width at each bank and in the macros. ``ppl_buffer_pool_bank`` is one bank with its three macros and its four-way select, at 20 % utilization. Its inputs reach the macro pins through that one select, against a library hold time of 50 ps at the macro, so its hold repair runs with a margin of 15 ps (``HOLD_SLACK_MARGIN``). Without it the routed bank missed BC hold by 4.7 ps. The load and drain windows are laid out at 10 rows (28,968 cells) and 32 slots (34,033 cells), which keep their bank pick, crossbar and retire logic. The full pool and the full windows stay available as ``make pnr-ppl_buffer_pool``, ``make pnr-ppl_load_window`` (20 rows, as in ``ppl_load``) and ``make pnr-ppl_drain_window`` but are not part of ``PNR_UNITS``. ``syn/pnr/pdn.tcl`` is the platform's power grid with its M5 straps at half the pitch, because the 4.18 um wide ``fakeram_512x8`` otherwise falls between two straps wherever the macro placer puts it.
+A unit's die is sized from its cell area at 45 % utilization. Modules with wide struct ports and little logic (``ppl_plan``, ``ppl_regs``, ``ppl_completion``, ``ppl_butterfly_cmul``) use 20 % so that the die edge holds their pins, and the buffer pool uses 25 % and a placement density of 0.45 to leave channels between its 96 macros. Its global placement runs without routability inflation, which kept reverting between the macro rows. The buffer pool does not fit the detailed router of a 24 GB machine, at full or at reduced depth. With the broadcast crossbar, in which every bank selected from all four ports times eight lanes, track assignment alone took the full pool to 21 GB, and the reduced pool reached 21 to 22 GB at 70 % of the first iteration with 32,858 violations. With the bank-order crossbar the full pool synthesizes to 24,289 cells and closes global routing with no overflow and +43.2 ps at WC, and its track assignment peaks at 3.2 GB. Its detailed router then grew to 14.3 GB at 10 % of the first iteration with 0 violations (six threads), and it was stopped at 20.2 GB. The reduced pool of 64 words a bank (21,739 cells, ``VERILOG_TOP_PARAMS`` sets ``Depth``, each bank on two ``fakeram_64x20`` macros) closes global routing with +212.4 ps. Run alone with four router threads, its detailed router climbed by about 0.4 GB per percent over the first 30 % of the first iteration and then levelled off, and it peaked at 14.8 GB. The router holds every tile of a batch until the batch ends, so its memory follows the die area rather than the cell count, and the pool's die is large because of the 4 um halos around its 64 macros. Memory is therefore not what stops the reduced pool. Its router ended the first iteration with 16,038 violations after 49 minutes and had 13,256 at 30 % of the second, and it was stopped there to leave the machine to the reduced load and drain windows and the kernel. It keeps the free list, the port stage, the crossbar and the read return of all 32 banks, and differs from the full pool only in the offset width at each bank and in the macros. ``ppl_buffer_pool_bank`` is one bank with its three macros and its four-way select, at 20 % utilization. Its inputs reach the macro pins through that one select, against a library hold time of 50 ps at the macro, so its hold repair runs with a margin of 15 ps (``HOLD_SLACK_MARGIN``). Without it the routed bank missed BC hold by 4.7 ps. The load and drain windows are laid out at 10 rows (28,968 cells) and 32 slots (34,033 cells), which keep their bank pick, crossbar and retire logic. At 45 % utilization both closed global routing with no overflow (+240.6 ps and +246.0 ps at WC) but with M2 and M3 about half used, and their detailed routers had 18,095 violations at 80 % of the first iteration (load window) and 14,628 after it (drain window). The drain window therefore runs at 30 % and a density of 0.45, as the twiddle unit does, where it closes global routing with +211.3 ps and M2 and M3 at 40 % and 38 %. The full pool and the full windows stay available as ``make pnr-ppl_buffer_pool``, ``make pnr-ppl_load_window`` (20 rows, as in ``ppl_load``) and ``make pnr-ppl_drain_window`` but are not part of ``PNR_UNITS``. ``syn/pnr/pdn.tcl`` is the platform's power grid with its M5 straps at half the pitch, because the 4.18 um wide ``fakeram_512x8`` otherwise falls between two straps wherever the macro placer puts it.
 
 Unit constraints
 ~~~~~~~~~~~~~~~~
 
 Every unit runs at 614.4 MHz (1,627.6 ps) at the WC and BC corners, with 30 ps of setup and 10 ps of hold uncertainty. Every input and output has a maximum delay of 35 % of the period (569.7 ps) and a minimum delay of 15 ps, the clock-to-q of a neighbour's register at the fast corner. A path that crosses a unit boundary therefore keeps 65 % of the period inside the unit. The exception is ``ppl_butterfly_cmul``, whose inputs are driven by registers of ``ppl_butterfly`` through at most two gates, so they carry 15 % of the period (``PNR_INPUT_SHARE`` in ``syn/syn.mk``). With 35 % its first partial products missed the slow corner by 207 ps after routing (``make pnr-ppl_butterfly_cmul``). This is one flat share for every port of every unit, not a budget derived port by port. For a registered boundary it is the stricter choice, because the outside of such a path is a clock-to-q and a wire, far less than 35 %. For a combinational boundary the share that the top leaves is checked by ``make synth``, whose whole-top timing covers every path across the units and meets the clock with +249.3 ps at WC, with ideal clocks and no wires. Units whose ports are registered meet this with room to spare, and a combinational port path must fit its share. The delays are given against the clock pin of one register of the unit (``-reference_pin``), because a neighbour's registers sit on the same clock tree. After clock tree synthesis the port delays then carry the unit's own insertion delay. Against the ideal edge every registered input became a hold violation of about the insertion delay, which the hold repair could not buffer away.
 
-The butterfly kernel's worst paths ran through its ports. Placed alone with estimated parasitics at the WC corner (the flow's ``place`` target with the unit config of ``make pnr-ppl_butterfly_kernel``), the kernel before its port registers read -81.0 ps from the input ``exact_i[2]`` through the tie correction of the twiddle products, the radix selection and the 21-bit first-level add into ``v_q``, and -45.7 ps from the last level register through a 24-bit add and the output radix selection to ``sum_re_o``. Its first global routing had read -35.4 ps. The kernel now registers its terms right after the tie correction and registers its lane sums, at unchanged butterfly latency, because the first radix-2 level and the eighth-turn rotation sums now share stage 5 and the store step moved into the output stage of ``ppl_butterfly``. The same placement then reads +236.4 ps at WC, from ``radix_term_q`` into ``u_q``, and every port path has more than 800 ps. The second layout of the kernel, with its port registers, routed every net with no router violation and closed setup at both corners (+147.1 ps WC, +894.7 ps BC) and hold at BC (+0.7 ps), but missed hold at WC by 1.6 ps. The failing path runs from the input ``term_im_i[61]`` through its input buffer into ``gen_radix3[1].leg_im[21]``. The port's minimum delay is referred to a register on another clock leaf, whose insertion delay is 10 ps shorter than that of the capturing register, and the hold repair of the flow, which runs before detailed routing with no margin, left the path 1.6 ps short once it was routed. The kernel's unit config now gives the repair a margin of 15 ps (``HOLD_SLACK_MARGIN``), so that it pads past zero. A run with it has not been made.
+The butterfly kernel's worst paths ran through its ports. Placed alone with estimated parasitics at the WC corner (the flow's ``place`` target with the unit config of ``make pnr-ppl_butterfly_kernel``), the kernel before its port registers read -81.0 ps from the input ``exact_i[2]`` through the tie correction of the twiddle products, the radix selection and the 21-bit first-level add into ``v_q``, and -45.7 ps from the last level register through a 24-bit add and the output radix selection to ``sum_re_o``. Its first global routing had read -35.4 ps. The kernel now registers its terms right after the tie correction and registers its lane sums, at unchanged butterfly latency, because the first radix-2 level and the eighth-turn rotation sums now share stage 5 and the store step moved into the output stage of ``ppl_butterfly``. The same placement then reads +236.4 ps at WC, from ``radix_term_q`` into ``u_q``, and every port path has more than 800 ps. The second layout of the kernel, with its port registers, routed every net with no router violation and closed setup at both corners (+147.1 ps WC, +894.7 ps BC) and hold at BC (+0.7 ps), but missed hold at WC by 1.6 ps. The failing path runs from the input ``term_im_i[61]`` through its input buffer into ``gen_radix3[1].leg_im[21]``. The port's minimum delay is referred to a register on another clock leaf, whose insertion delay is 10 ps shorter than that of the capturing register, and the hold repair of the flow, which runs before detailed routing with no margin, left the path 1.6 ps short once it was routed. The kernel's unit config now gives the repair a margin of 15 ps (``HOLD_SLACK_MARGIN``), so that it pads past zero. In the third layout the repair inserted 777 hold buffers, and global routing closed with +138.0 ps of setup and +15.8 ps of hold slack at WC and no overflow. Its detailed router (eight threads, 16.0 GB peak) had 12,593, 1,663 and 1,122 violations after its first three iterations and was stopped after 71 minutes, so the routed slack with the margin is not known.
 
 The twiddle unit (22,580 cells at 43 % utilization) closed global routing with +273.6 ps at WC in both of its attempts, but its detailed router did not converge in either. The second attempt, with four router threads, still had 15,947 violations after its first iteration and 14,702 part way through its second when it was stopped. Its seven ports hold small tables behind wide multiplexers, so the unit now runs at 30 % utilization and a placement density of 0.45. At those settings it closed global routing with +257.3 ps at WC, and its detailed router had 2,857 violations at 30 % of the first iteration when it was stopped, so convergence is still open.
 
