@@ -187,7 +187,7 @@ The synthesized top is far beyond what the machines here can place and route in 
 
    TMPDIR=/tmp make pnr-ppl_regs JOBS=8
 
-A unit's die is sized from its cell area at 45 % utilization. Modules with wide struct ports and little logic (``ppl_plan``, ``ppl_regs``, ``ppl_completion``, ``ppl_butterfly_cmul``) use 20 % so that the die edge holds their pins, and the buffer pool uses 25 % and a placement density of 0.45 to leave channels between its 96 macros. Its global placement runs without routability inflation, which kept reverting between the macro rows. The buffer pool does not fit the detailed router of a 24 GB machine, at full or at reduced depth. With the broadcast crossbar, in which every bank selected from all four ports times eight lanes, track assignment alone took the full pool to 21 GB, and the reduced pool reached 21 to 22 GB at 70 % of the first iteration with 32,858 violations. With the bank-order crossbar the full pool synthesizes to 24,289 cells and closes global routing with no overflow and +43.2 ps at WC, and its track assignment peaks at 3.2 GB. Its detailed router then grew to 14.3 GB at 10 % of the first iteration with 0 violations (six threads), and it was stopped at 20.2 GB. The reduced pool of 64 words a bank (21,739 cells, ``VERILOG_TOP_PARAMS`` sets ``Depth``, each bank on two ``fakeram_64x20`` macros) closes global routing with +212.4 ps. Run alone with four router threads, its detailed router climbed by about 0.4 GB per percent over the first 30 % of the first iteration and then levelled off, and it peaked at 14.8 GB. The router holds every tile of a batch until the batch ends, so its memory follows the die area rather than the cell count, and the pool's die is large because of the 4 um halos around its 64 macros. Memory is therefore not what stops the reduced pool. Its router ended the first iteration with 16,038 violations after 49 minutes and had 13,256 at 30 % of the second, and it was stopped there to leave the machine to the reduced load and drain windows and the kernel. It keeps the free list, the port stage, the crossbar and the read return of all 32 banks, and differs from the full pool only in the offset width at each bank and in the macros. ``ppl_buffer_pool_bank`` is one bank with its three macros and its four-way select, at 20 % utilization. Its inputs reach the macro pins through that one select, against a library hold time of 50 ps at the macro, so its hold repair runs with a margin of 15 ps (``HOLD_SLACK_MARGIN``). Without it the routed bank missed BC hold by 4.7 ps. The load and drain windows are laid out at 10 rows (28,968 cells) and 32 slots (34,033 cells), which keep their bank pick, crossbar and retire logic. At 45 % utilization both closed global routing with no overflow (+240.6 ps and +246.0 ps at WC) but with M2 and M3 about half used, and their detailed routers had 18,095 violations at 80 % of the first iteration (load window) and 14,628 after it (drain window). The drain window therefore runs at 30 % and a density of 0.45, as the twiddle unit does, where it closes global routing with +211.3 ps and M2 and M3 at 40 % and 38 %. The full pool and the full windows stay available as ``make pnr-ppl_buffer_pool``, ``make pnr-ppl_load_window`` (20 rows, as in ``ppl_load``) and ``make pnr-ppl_drain_window`` but are not part of ``PNR_UNITS``. ``syn/pnr/pdn.tcl`` is the platform's power grid with its M5 straps at half the pitch, because the 4.18 um wide ``fakeram_512x8`` otherwise falls between two straps wherever the macro placer puts it.
+A unit's die is sized from its cell area at 45 % utilization. Modules with wide struct ports and little logic (``ppl_plan``, ``ppl_regs``, ``ppl_completion``, ``ppl_butterfly_cmul``) use 20 % so that the die edge holds their pins, and the buffer pool uses 25 % and a placement density of 0.45 to leave channels between its 96 macros. Its global placement runs without routability inflation, which kept reverting between the macro rows. The buffer pool does not fit the detailed router of a 24 GB machine, at full or at reduced depth. With the broadcast crossbar, in which every bank selected from all four ports times eight lanes, track assignment alone took the full pool to 21 GB, and the reduced pool reached 21 to 22 GB at 70 % of the first iteration with 32,858 violations. With the bank-order crossbar the full pool synthesizes to 24,289 cells and closes global routing with no overflow and +43.2 ps at WC, and its track assignment peaks at 3.2 GB. Its detailed router then grew to 14.3 GB at 10 % of the first iteration with 0 violations (six threads), and it was stopped at 20.2 GB. The reduced pool of 64 words a bank (21,739 cells, ``VERILOG_TOP_PARAMS`` sets ``Depth``, each bank on two ``fakeram_64x20`` macros) closes global routing with +212.4 ps. Run alone with four router threads, its detailed router climbed by about 0.4 GB per percent over the first 30 % of the first iteration and then levelled off, and it peaked at 14.8 GB. The router holds every tile of a batch until the batch ends, so its memory follows the die area rather than the cell count, and the pool's die is large because of the 4 um halos around its 64 macros. Memory is therefore not what stops the reduced pool. Its router ended the first iteration with 16,038 violations after 49 minutes and had 13,256 at 30 % of the second, and it was stopped there to leave the machine to the reduced load and drain windows and the kernel. It keeps the free list, the port stage, the crossbar and the read return of all 32 banks, and differs from the full pool only in the offset width at each bank and in the macros. ``ppl_buffer_pool_bank`` is one bank with its three macros and its four-way select, at 20 % utilization. Its inputs reach the macro pins through that one select, against a library hold time of 50 ps at the macro, so its hold repair runs with a margin of 15 ps (``HOLD_SLACK_MARGIN``). Without it the routed bank missed BC hold by 4.7 ps. The load and drain windows are laid out at 10 rows (28,968 cells) and 32 slots (34,033 cells), which keep their bank pick, crossbar and retire logic. At 45 % utilization both closed global routing with no overflow (+240.6 ps and +246.0 ps at WC) but with M2 and M3 about half used, and their detailed routers had 18,095 violations at 80 % of the first iteration (load window) and 14,628 after it (drain window). The drain window therefore runs at 30 % and a density of 0.45, as the twiddle unit does, where it closes global routing with +211.3 ps and M2 and M3 at 40 % and 38 %, but its detailed router still had 13,298 violations after the first iteration (11.0 GB), when it was stopped. The full pool and the full windows stay available as ``make pnr-ppl_buffer_pool``, ``make pnr-ppl_load_window`` (20 rows, as in ``ppl_load``) and ``make pnr-ppl_drain_window`` but are not part of ``PNR_UNITS``. ``syn/pnr/pdn.tcl`` is the platform's power grid with its M5 straps at half the pitch, because the 4.18 um wide ``fakeram_512x8`` otherwise falls between two straps wherever the macro placer puts it.
 
 Unit constraints
 ~~~~~~~~~~~~~~~~

@@ -31,6 +31,10 @@ Poplar-FFT is a run-time-sized complex DFT engine for the 5G NR uplink. Software
 
 The interface, register map, descriptor and record layouts, and the exact arithmetic are in `doc/interface.rst`. The unit structure and pipeline latencies are in `doc/microarchitecture.rst`, and the review of the plan is in `doc/design_review.rst`. Software uses the register header `sw/ppl_regs.h`.
 
+## Release 1.0
+
+This is release 1.0. Its RTL is that of commit 36a49f6, on which `make synth` and `make gls` ran, and later commits change only the testbench, the documents, the register header and the layout scripts. It holds every feature listed below, and no known data corruption or hang remains. Every unit of `PNR_UNITS` has a layout row of the current RTL or a listed miss after at least two attempts, and five of the fifteen are misses (Layout and Known issues).
+
 ## Features
 
 - Power-of-two FFTs of 128 to 4,096 points and all 53 transform-precoding sizes 12 * 2^a * 3^b * 5^c up to 3,240 points, forward and inverse. Sizes are split by the Good-Thomas mapping into a 2-group of radix-2, -4 and -8 passes, a 3-group of Winograd radix-3 passes and a 5-group of Winograd radix-5 passes, with twiddles only inside a group.
@@ -52,11 +56,13 @@ make -j4 --output-sync=target lint elab formal coverage
 make mutants MUTANT_JOBS=6
 ```
 
-These are the commands that CI runs through `.ci/run`. On a clean clone with an empty HOME, `.ci/run` took 27 minutes 18 seconds on an eight-core machine with nothing else running (commit d416960), within the half hour that CI aims at. On commit 0bcdd3f it took 33 minutes 14 seconds on the same machine, beside three layouts and their detailed routers, so that figure is not a measurement on an idle machine. `make coverage` runs `make test` with coverage instrumentation and then merges and checks the data, so the suite runs once. `make test` runs the unit testbenches under `dv/unit/`, the reference model's self-check, every top-level test with its fixed seed, including the throughput and small-job measurements of the `perf` test, and the accuracy run. The testbench is constrained-random, and its `randomize()` calls need the z3 solver. `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and their simulation. `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks that its test fails, or proves it equivalent, either because both copies elaborate to an identical netlist or with eqy. `doc/verification.rst` is the test plan.
+These are the commands that CI runs through `.ci/run`. On a clean clone with an empty HOME, `.ci/run` took 27 minutes 18 seconds on an eight-core machine with nothing else running (commit d416960), within the half hour that CI aims at. On commit 4471166 it took 44 minutes 43 seconds on the same machine, beside the detailed routers of the butterfly kernel and the reduced drain window, so that figure is not a measurement on an idle machine. `make coverage` runs `make test` with coverage instrumentation and then merges and checks the data, so the suite runs once. `make test` runs the unit testbenches under `dv/unit/`, the reference model's self-check, every top-level test with its fixed seed, including the throughput and small-job measurements of the `perf` test, and the accuracy run. The testbench is constrained-random, and its `randomize()` calls need the z3 solver. `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and their simulation. `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks that its test fails, or proves it equivalent, either because both copies elaborate to an identical netlist or with eqy. `doc/verification.rst` is the test plan.
 
 Outside CI, `make regress SEEDS=n COVERAGE=` runs every top-level test, or those named in `REGRESS_TESTS`, on n fresh seeds without coverage instrumentation, `make synth` synthesizes the whole top, `make pnr` lays out each unit of `PNR_UNITS` (`make pnr-<module>` one of them, `make pnr-table` the table below) and `make gls` runs the synthesized netlist (`make gls-rtl` runs the same testbench on the RTL in Verilator). Other targets are `make accuracy` and `make accuracy-model`. Every target writes under `build`, or under the folder given as `BUILD=<dir>` on the make command line.
 
 ## Measured results
+
+A figure whose row names no commit comes from `.ci/run` on commit 4471166, whose RTL is that of commit 36a49f6.
 
 | figure | result | target | make target |
 |---|---|---|---|
@@ -64,7 +70,7 @@ Outside CI, `make regress SEEDS=n COVERAGE=` runs every top-level test, or those
 | Gaussian SQNR, 12 dB below full scale, lowest job, precoding sizes | 80.2 dB (2,400 forward) | 72 dB | `make accuracy` |
 | bin-centred full-scale tone SQNR, lowest | 97.6 dB (power of two), 89.0 dB (144 points, precoding) | 70 dB | `make accuracy` |
 | half-bin full-scale tone SQNR, for information | 63.6 dB at 4,096 points | none | `make accuracy` |
-| Parseval ratio, Gaussian jobs | within 1 +/- 3.0e-5 | 1 +/- 3.2e-4 | `make accuracy-model` |
+| Parseval ratio, 236 Gaussian jobs of the reference model (commit 4471166) | within 1 +/- 3.74e-5 | 1 +/- 3.2e-4 | `make accuracy-model` |
 | four 4,096-point FFTs and one 3,240-point IDFT, doorbell to the last record's B, 100-cycle memory | 13,933 cycles | 14,000 cycles | `make test-top` (perf) |
 | 12-point IDFT jobs with eight queued, mean interval between records | 64.2 cycles | 96 cycles | `make test-top` (perf) |
 | mix of 12- to 48-point jobs in both directions, for information | 70.7 cycles per job | none | `make test-top` (perf) |
@@ -125,7 +131,7 @@ The pool bank now receives only the bank-k request of each port, so its inputs r
 
 The detailed routers of the job queue and the load map were killed for memory while the full pool routed beside them, and both were resumed from their global routing. Their runtime and peak memory therefore cover detailed routing and the stages after it, and the stages before took 26 and 23 minutes. The job queue's worst WC hold-side slack is +0.02 ps, which the table rounds to 0.0. It is the removal check of `rst_ni` (path group `asynchronous`), and its worst data hold slack is +1.17 ps.
 
-The full buffer pool missed and the reduced pool was stopped on the detailed router's memory, and the other units below missed after two attempts or have not finished:
+These units missed, each after two or more attempts, with the best figure of each:
 
 | unit | attempts | best figure | what stopped it |
 |---|---|---|---|
@@ -134,7 +140,7 @@ The full buffer pool missed and the reduced pool was stopped on the detailed rou
 | ppl_butterfly_kernel (44,796 cells, 6,510.5 um^2, 45.9 %) | 3, missed | second attempt, routed with 0 unrouted nets and 0 DRC: WC setup +147.1, WC hold -1.6, BC setup +894.7, BC hold +0.7 (2:20:13, 15.1 GB, from commit ecb6bd9, whose kernel logic is the current one, its assertions aside). Third attempt, with a 15 ps hold margin: +138.0 ps WC setup and +15.8 ps WC hold after global routing with no overflow (commit 2aed04a), then 12,593, 1,663 and 1,122 violations after the first three iterations of detailed routing (71 minutes, eight threads, 16.0 GB peak) | the first attempt's detailed router was killed for memory at 13 GB beside other layouts, and its failing setup paths through the ports were fixed in the RTL at unchanged latency. The second misses hold at WC by 1.6 ps on the input `term_im_i[61]`, whose minimum delay is referred to a register on a clock leaf 10 ps earlier than the capturing one (`doc/synthesis.rst`). The third gives the hold repair a 15 ps margin (`syn/syn.mk`), which inserted 777 hold buffers and closed hold with the margin after global routing. Its detailed router was stopped in its fourth iteration, still converging, to leave time for the reduced drain window and to land. |
 | ppl_twiddle (22,580 cells) | 2, missed, and a third stopped in detailed routing | +273.6 ps WC setup after global routing in the first two attempts (commit ecb6bd9, before its address and table selects were given resets), +257.3 ps in the third at 29 % utilization (commit 45bb4bb, whose twiddle RTL is the current one) | the detailed router did not converge in the first two at 45 % utilization and a density of 0.60. The second had 15,947 violations after its first iteration and 14,702 part way through its second. The third, at 30 % and 0.45 (`syn/syn.mk`) with three router threads, had 2,857 violations at 30 % of its first iteration after 17.5 minutes of routing, at 5.3 GB, when it was stopped to land. A fourth at 30 % was not run, because the machine went to the kernel and the windows. |
 | ppl_load_window_reduced (10 rows, 28,968 cells after synthesis, 45 %) | 2, missed | +240.6 ps WC setup after global routing with no overflow, 0.35 m of wire, M2 and M3 55 % used (commit 44344c7, whose window RTL is the current one). Detailed routing: 18,095 violations at 80 % of the first iteration after 32 minutes, four threads, 9.6 GB | the first attempt was stopped in global placement to land. The second reached detailed routing, where its violations still rose through the first iteration, and it was stopped there to leave the machine to the kernel. A looser die, as for the twiddle unit, was not tried. |
-| ppl_drain_window_reduced (32 slots, 34,033 cells after synthesis) | 2, missed | first attempt at 45 %: +246.0 ps WC setup after global routing with no overflow, M2 and M3 49 % and 45 % used, then 14,628 violations after the first iteration of detailed routing (31 minutes, four threads, 9.5 GB peak), commit 2aed04a. Second attempt at 30 % and a density of 0.45: +211.3 ps after global routing with no overflow, M2 and M3 40 % and 38 % used (commit ba0cdf0) | the first attempt was stopped at the start of its second iteration to leave the machine to the kernel, and its die was loosened in `syn/syn.mk` as the twiddle unit's was. The second attempt's detailed router was held behind the kernel's, which needs 16 GB, and was not run. |
+| ppl_drain_window_reduced (32 slots, 34,033 cells after synthesis) | 2, missed | first attempt at 45 %: +246.0 ps WC setup after global routing with no overflow, M2 and M3 49 % and 45 % used, then 14,628 violations after the first iteration of detailed routing (31 minutes, four threads, 9.5 GB peak), commit 2aed04a. Second attempt at 30 % and a density of 0.45: +211.3 ps after global routing with no overflow, M2 and M3 40 % and 38 % used, then 13,298 violations after the first iteration (30 minutes, four threads, 11.0 GB peak), commit ba0cdf0 | the first attempt was stopped at the start of its second iteration to leave the machine to the kernel, and its die was loosened in `syn/syn.mk` as the twiddle unit's was. The looser die cut the first iteration's violations by only 9 %, and the second attempt was stopped there to land. |
 
 The full pool and the full windows are not in `PNR_UNITS` and run only by name (`make pnr-ppl_buffer_pool`, `make pnr-ppl_load_window`, `make pnr-ppl_drain_window`). The reduced units keep all their logic at a smaller size: the reduced pool has 64 words a bank on two `fakeram_64x20` macros, with the free list, the port stage, the crossbar and the read return of all 32 banks, and the reduced windows keep their bank pick, crossbar and retire logic with fewer rows or slots. A global placement of the whole top was not run. It is not needed for the unit-by-unit layout, and its memory would crowd out the unit runs. The parents' own glue (`ppl_fft_top`, `ppl_compute`, `ppl_butterfly`, `ppl_load`, `ppl_drain` and the modules they flatten) is not laid out, and its slack is the one from `make synth`.
 
@@ -144,6 +150,6 @@ The full pool and the full windows are not in `PNR_UNITS` and run only by name (
 - The throughput run meets its target with 67 cycles to spare. The compute stage is busy for every cycle it can be, so more margin needs the first load or the last drain to be hidden.
 - The cell count has not been reduced. The multipliers, the load and drain windows and the bank crossbars dominate it (`doc/synthesis.rst`), and none of them was replaced by a smaller structure.
 - `SAT_COUNT` cannot reach its hold at 65,535 through the ports. A 4,096-point job has at most 57,344 conversions that can clamp (pass 0 never clamps), and the most found by search is about 20,700.
-- The layout is incomplete, so release 1.0 is not marked. Of the 15 units of `PNR_UNITS`, 10 have clean rows of the current RTL. The buffer pool does not fit the detailed router of a 24 GB machine. With the bank-order crossbar the full pool missed after two attempts (best figure +43.2 ps WC setup after global routing), and the reduced pool of 64 words a bank was stopped at 20 % of its first routing iteration at 10.9 GB with 0 violations in its one attempt, because its memory rose with the routed fraction. The butterfly kernel missed WC hold by 1.6 ps after two attempts, and its run with a 15 ps hold margin has not been made. The twiddle unit missed after two attempts on a detailed router that did not converge, and its third, at a looser die, was stopped part way through its first iteration. The reduced load window was stopped in global placement and the reduced drain window has not been run (see Layout). No global placement of the whole top was run (`doc/synthesis.rst`).
+- The layout of five of the 15 units of `PNR_UNITS` missed on detailed routing after two or three attempts each, and 10 have clean rows of the current RTL (see Layout). The reduced buffer pool fits the machine's memory alone (14.8 GB) but had 16,038 violations after its first iteration. The butterfly kernel routed clean in its second attempt but missed WC hold by 1.6 ps, and its third, with a 15 ps hold margin that closed hold after global routing, was stopped in its fourth routing iteration with 1,122 violations. The twiddle unit and the reduced load window did not converge at 45 % utilization, and a second run at a looser die was stopped part way (twiddle) or not made (load window). The reduced drain window had 14,628 violations after its first routing iteration at 45 % and 13,298 at 30 %, and both attempts were stopped there. The full pool, load window and drain window are not in `PNR_UNITS`, and no global placement of the whole top was run (`doc/synthesis.rst`). The block therefore has no complete layout, and the units that missed need a looser die, a smaller crossbar or more routing time before the block can be taped out.
 - A `DRING_PROD` written back below a value it held one or two cycles earlier lets the queue fetch past the new value. The specification requires software to only advance `DRING_PROD`, and the queue's assertion `a_no_fetch_past_prod` stops a simulation that breaks that rule. Holding fetch decisions for two cycles after every doorbell write would remove the case, at the cost of delaying fetches while doorbells come every two cycles, and was not done.
 - The testbench, the coverage figures, the proofs and the planted faults have limitations of their own, which are listed in the test plan (`doc/verification.rst`, section "Limitations").
