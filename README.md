@@ -136,7 +136,7 @@ These units missed, each after two or more attempts, with the best figure of eac
 | unit | attempts | best figure | what stopped it |
 |---|---|---|---|
 | ppl_buffer_pool (24,289 cells after synthesis with 96 macros, 33,684 um^2, 27 % after global routing) | 3 with the broadcast crossbar, 2 with the bank-order crossbar, missed | +43.2 ps WC setup after global routing with no overflow, 1.39 m of wire (commit 36a49f6) | with the bank-order crossbar the first attempt (eight router threads) was killed for memory at 12.2 GB before 10 % of its first iteration, with three small layouts and the gate-level run beside it. The second, resumed from the same global routing with six threads, had 0 violations at 10 % at 14.3 GB and was stopped at 20.2 GB, with the gate-level run beside it. The router holds every tile of a batch until the batch ends, so its memory follows the die area and levels off part way through the first iteration (see the reduced pool). The full pool's die is 4.8 times the reduced pool's, so its router holds more tiles at once, and it has not been run alone to its peak. The broadcast crossbar's three attempts had reached 21 GB in track assignment. |
-| ppl_buffer_pool_reduced (21,739 cells after synthesis with 64 macros, 6,981 um^2, 27 % after global routing) | 2 with the broadcast crossbar, 2 with the bank-order crossbar, missed | +212.4 ps WC setup after global routing with no overflow, 0.49 m of wire (commit 9fcacaa). Detailed routing: 16,038 violations after the first iteration (49 minutes, four threads, 14.8 GB peak) and 13,256 at 30 % of the second | the detailed router does not converge in the time a session gives it. With the bank-order crossbar the first attempt was stopped at 20 % of its first iteration at 10.9 GB to leave the machine to the CI run. The second ran alone with four threads: its memory climbed by about 0.4 GB per percent over the first 30 % of the first iteration and then levelled off, so memory is not what stops it. It was stopped after 70 minutes of detailed routing to leave the machine to the windows and the kernel. The broadcast crossbar's two attempts reached 21.4 GB and 22.5 GB at 70 % of the first iteration with 32,858 violations. |
+| ppl_buffer_pool_reduced (21,739 cells after synthesis with 64 macros, 6,981 um^2, 27 % after global routing) | 2 with the broadcast crossbar, 2 with the bank-order crossbar, missed | +212.4 ps WC setup after global routing with no overflow, 0.49 m of wire (commit 9fcacaa). Detailed routing: 16,038 violations after the first iteration (49 minutes, four threads, 14.8 GB peak) and 13,256 at 30 % of the second | the detailed router did not converge in the time it was given. With the bank-order crossbar the first attempt was stopped at 20 % of its first iteration at 10.9 GB to leave the machine to the CI run. The second ran alone with four threads: its memory climbed by about 0.4 GB per percent over the first 30 % of the first iteration and then levelled off, so memory is not what stops it. It was stopped after 70 minutes of detailed routing to leave the machine to the windows and the kernel. The broadcast crossbar's two attempts reached 21.4 GB and 22.5 GB at 70 % of the first iteration with 32,858 violations. |
 | ppl_butterfly_kernel (44,796 cells, 6,510.5 um^2, 45.9 %) | 3, missed | second attempt, routed with 0 unrouted nets and 0 DRC: WC setup +147.1, WC hold -1.6, BC setup +894.7, BC hold +0.7 (2:20:13, 15.1 GB, from commit ecb6bd9, whose kernel logic is the current one, its assertions aside). Third attempt, with a 15 ps hold margin: +138.0 ps WC setup and +15.8 ps WC hold after global routing with no overflow (commit 2aed04a), then 12,593, 1,663 and 1,122 violations after the first three iterations of detailed routing (71 minutes, eight threads, 16.0 GB peak) | the first attempt's detailed router was killed for memory at 13 GB beside other layouts, and its failing setup paths through the ports were fixed in the RTL at unchanged latency. The second misses hold at WC by 1.6 ps on the input `term_im_i[61]`, whose minimum delay is referred to a register on a clock leaf 10 ps earlier than the capturing one (`doc/synthesis.rst`). The third gives the hold repair a 15 ps margin (`syn/syn.mk`), which inserted 777 hold buffers and closed hold with the margin after global routing. Its detailed router was stopped in its fourth iteration, still converging, to leave time for the reduced drain window and to land. |
 | ppl_twiddle (22,580 cells) | 2, missed, and a third stopped in detailed routing | +273.6 ps WC setup after global routing in the first two attempts (commit ecb6bd9, before its address and table selects were given resets), +257.3 ps in the third at 29 % utilization (commit 45bb4bb, whose twiddle RTL is the current one) | the detailed router did not converge in the first two at 45 % utilization and a density of 0.60. The second had 15,947 violations after its first iteration and 14,702 part way through its second. The third, at 30 % and 0.45 (`syn/syn.mk`) with three router threads, had 2,857 violations at 30 % of its first iteration after 17.5 minutes of routing, at 5.3 GB, when it was stopped to land. A fourth at 30 % was not run, because the machine went to the kernel and the windows. |
 | ppl_load_window_reduced (10 rows, 28,968 cells after synthesis, 45 %) | 2, missed | +240.6 ps WC setup after global routing with no overflow, 0.35 m of wire, M2 and M3 55 % used (commit 44344c7, whose window RTL is the current one). Detailed routing: 18,095 violations at 80 % of the first iteration after 32 minutes, four threads, 9.6 GB | the first attempt was stopped in global placement to land. The second reached detailed routing, where its violations still rose through the first iteration, and it was stopped there to leave the machine to the kernel. A looser die, as for the twiddle unit, was not tried. |
