@@ -56,6 +56,13 @@ class ppl_test_ring_indices extends ppl_tb_test;
     return env.gen.legal_size(ppl_tb_sizes::make(2, 1), env.rng.chance(50));
   endfunction
 
+  // cycle in which the BVALID of a register write rose
+  function longint unsigned b_rise(ppl_tb_lite_txn txn);
+    longint unsigned rise = 0;
+    foreach (lite_b_cycles[k]) if (lite_b_cycles[k] < txn.done_cycle) rise = lite_b_cycles[k];
+    return rise;
+  endfunction
+
   // No fetch of a slot that a doorbell posts can be presented before FetchLatency edges
   // after its BVALID rises, and on an idle engine the fetch comes exactly then.
   task doorbell(bit idle);
@@ -75,7 +82,7 @@ class ppl_test_ring_indices extends ppl_tb_test;
     fail_if(txn.resp != RespOkay, "DRING_PROD write failed");
     env.sw.kick_cycle = txn.accept_cycle;
     env.sw.kicked = env.sw.prod;
-    foreach (lite_b_cycles[k]) if (lite_b_cycles[k] < txn.done_cycle) response = lite_b_cycles[k];
+    response = b_rise(txn);
 
     for (int unsigned polls = 0; polls < 20000 && fetch == 0; polls++) begin
       for (int unsigned f = fetches_before; f < fetch_cycles.size() && fetch == 0; f++) begin
@@ -186,10 +193,8 @@ class ppl_test_ring_indices extends ppl_tb_test;
     fail_if(kick.resp != RespOkay || stop.resp != RespOkay, "DRING_PROD or CTRL write failed");
     env.sw.kicked = env.sw.prod;
     env.sw.kick_cycle = kick.accept_cycle;
-    foreach (lite_b_cycles[k]) begin
-      if (lite_b_cycles[k] < kick.done_cycle) kick_response = lite_b_cycles[k];
-      if (lite_b_cycles[k] < stop.done_cycle) stop_response = lite_b_cycles[k];
-    end
+    kick_response = b_rise(kick);
+    stop_response = b_rise(stop);
     env.cycles(200);
     env.sw.wait_idle();
 
@@ -297,7 +302,7 @@ class ppl_test_ring_indices extends ppl_tb_test;
     txn.eager = env.rng.chance(50);
     env.lite.submit(txn);
     fail_if(txn.resp != RespOkay, "CRING_CONS write failed");
-    foreach (lite_b_cycles[k]) if (lite_b_cycles[k] < txn.done_cycle) response = lite_b_cycles[k];
+    response = b_rise(txn);
     fail_if(response == 0, "no B seen for the CRING_CONS write");
     env.cycles(SettleCycles);
 

@@ -5,6 +5,7 @@ set -euo pipefail
 build=$1
 shift
 status=0
+number='^-?[0-9]+(\.[0-9]+)?$'
 
 printf '| unit | cells | area (um^2) | utilization | WC setup | WC hold | BC setup | BC hold | unrouted nets | DRC | runtime | peak memory |\n'
 printf '|---|---|---|---|---|---|---|---|---|---|---|---|\n'
@@ -37,7 +38,6 @@ for unit in "$@"; do
 
   # name cells area utilization wc_setup wc_hold bc_setup bc_hold unrouted worst
   read -r -a field <<< "$row"
-  number='^-?[0-9]+(\.[0-9]+)?$'
   if [ "${#field[@]}" -ne 10 ] || [ "${field[0]}" != "$unit" ] || ! [[ $drc =~ ^[0-9]+$ ]] ||
     ! [[ $wall =~ ^[0-9]+(:[0-9]{2}){1,2}(\.[0-9]+)?$ ]] || ! [[ $memory =~ ^[0-9]+$ ]] ||
     ! [[ ${field[8]} =~ ^[0-9]+$ ]] || ! [[ ${field[9]} =~ $number ]]; then
