@@ -232,10 +232,70 @@ foreach key [lsort [array names near_count]] {
     $near_levels($key) $near_start($key)]
 }
 
-# resets are unbuffered before placement, so only data paths are timed here
+# rst_ni paths by the kind of pin they end at
+# the reset net is ideal here (no driver, no wire and no buffers), so the recovery and removal
+# figures hold only for the logic between the port and the pins
+puts ""
+puts "synth: paths from rst_ni at the slow corner"
+puts [format "  %-20s %9s %10s %10s  %s" "end" endpoints "setup ps" "hold ps" "worst setup end"]
+set reset_port [get_ports rst_ni]
+set reset_setup_worst ""
+set reset_hold_worst ""
+set reset_ends [list \
+  "output ports" [all_outputs] \
+  "register data pins" [all_registers -data_pins] \
+  "register reset pins" [all_registers -async_pins]]
+foreach {label pins} $reset_ends {
+  set setup_paths [find_timing_paths -from $reset_port -to $pins -path_delay max \
+    -group_path_count 200000 -endpoint_path_count 1 -sort_by_slack]
+  set hold_paths [find_timing_paths -from $reset_port -to $pins -path_delay min \
+    -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $setup_paths] == 0 || [llength $hold_paths] == 0} {
+    puts "synth: no rst_ni path to the $label"
+    exit 1
+  }
+  set worst_setup [lindex $setup_paths 0]
+  foreach path_end $setup_paths {
+    if {[$path_end slack] < [$worst_setup slack]} {
+      set worst_setup $path_end
+    }
+  }
+  set worst_hold [lindex $hold_paths 0]
+  foreach {name path_end} [list reset_setup_worst $worst_setup reset_hold_worst $worst_hold] {
+    if {[set $name] eq "" || [$path_end slack] < [set $name]} {
+      set $name [$path_end slack]
+    }
+  }
+  puts [format "  %-20s %9d %10.3f %10.3f  %s" $label [llength $setup_paths] \
+    [sta::time_sta_ui [$worst_setup slack]] [sta::time_sta_ui [$worst_hold slack]] \
+    [get_full_name [$worst_setup pin]]]
+  if {$label eq "register data pins"} {
+    foreach path_end $setup_paths {
+      set key [unit_of [get_full_name [$path_end pin]]]
+      if {![info exists reset_count($key)]} {
+        set reset_count($key) 0
+        set reset_worst($key) [sta::time_sta_ui [$path_end slack]]
+      }
+      incr reset_count($key)
+      set reset_worst($key) [expr {min($reset_worst($key), [sta::time_sta_ui [$path_end slack]])}]
+    }
+  }
+}
+puts ""
+puts "synth: rst_ni paths to register data pins, by end unit"
+puts [format "  %-20s %9s %10s" "end unit" endpoints "setup ps"]
+foreach key [lsort [array names reset_count]] {
+  puts [format "  %-20s %9d %10.3f" $key $reset_count($key) $reset_worst($key)]
+}
+puts ""
+report_checks -from $reset_port -path_delay max -format full_clock_expanded
+report_checks -from $reset_port -path_delay min -format full_clock_expanded
+puts "synth: rst_ni worst slack [format %.3f [sta::time_sta_ui $reset_setup_worst]] ps setup,\
+ [format %.3f [sta::time_sta_ui $reset_hold_worst]] ps hold at the slow corner"
+
 puts ""
 report_checks -path_delay max -group_path_count 5 -format full_clock_expanded
-puts "synth: worst slack [sta::format_time [sta::worst_slack_cmd max] 1] ps at the slow corner"
+puts "synth: worst slack [sta::format_time [sta::worst_slack_cmd max] 3] ps at the slow corner"
 puts "synth: total negative slack [sta::format_time [sta::total_negative_slack_cmd max] 1] ps"
 puts "synth: [llength [get_cells -hierarchical *]] cell instances"
 report_design_area

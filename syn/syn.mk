@@ -11,8 +11,14 @@ synth:
 	LIB_FILES="$$($(SYN_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	DATABASE=$(SYN_WORK)/results/asap7/poplar_fft/base/1_synth.odb \
 	SDC=$(abspath syn/ppl_fft_top.sdc) \
-	openroad -no_init -exit syn/report.tcl | tee $(SYN_WORK)/timing.txt
-	@grep -q '^synth: worst slack' $(SYN_WORK)/timing.txt
+	set -o pipefail; openroad -no_init -exit syn/report.tcl | tee $(SYN_WORK)/timing.txt
+	@awk '/^synth: (rst_ni )?worst slack/ { \
+		if (!match($$0, /^synth: (worst slack -?[0-9]+\.[0-9]+ ps|rst_ni worst slack -?[0-9]+\.[0-9]+ ps setup, -?[0-9]+\.[0-9]+ ps hold) at the slow corner$$/)) { \
+			print "synth: unparsed slack line: " $$0; bad = 1 } \
+		else if ($$1 $$2 $$3 == "synth:worstslack") { worst++; if ($$4 ~ /^-/) { print "synth: negative worst slack " $$4 " ps"; bad = 1 } } \
+		else { reset++; if ($$5 ~ /^-/) { print "synth: negative rst_ni slack " $$5 " ps"; bad = 1 } } } \
+		END { if (worst != 1 || reset != 1) { print "synth: expected one worst slack and one rst_ni line, found " worst + 0 " and " reset + 0; bad = 1 } \
+			exit bad }' $(SYN_WORK)/timing.txt
 
 # layout unit by unit, each in its own work folder
 PNR_UNITS ?= ppl_job_queue ppl_dma ppl_regs ppl_plan ppl_completion \
