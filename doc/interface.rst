@@ -190,7 +190,7 @@ The engine changes register state and starts bus transfers at these edges after 
    * - record start
      - ``AWVALID`` of the record rises, write side free
      - E + 2
-   * - R handshake of the second beat of a descriptor
+   * - R handshake of the second beat of a descriptor that is not read and dropped
      - ``DRING_CONS``
      - E + 1
    * - B handshake of a completion record
@@ -200,7 +200,7 @@ The engine changes register state and starts bus transfers at these edges after 
      - ``IRQ_STATUS``, ``ERR_STATUS``, ``ERR_COUNT`` and ``irq_o``
      - E + 2
 
-``irq_o`` is formed from ``IRQ_STATUS`` and ``CTRL`` without a register, so it changes at the same edge as they do. The read side is free when no AR waits for ``ARREADY``, fewer than eight read bursts are outstanding and the previous fetch has presented all its bursts. The write side is free when no AW waits for ``AWREADY``, fewer than eight write bursts are outstanding and no output has AW bursts or W beats left to present. A fetch and a load burst that are ready together, or a record and an output, are served in turn. On an engine that is enabled and idle, the first AR of a fetch therefore rises 5 edges after the commit of the ``DRING_PROD`` write that posts its descriptors.
+``irq_o`` is formed from ``IRQ_STATUS`` and ``CTRL`` without a register, so it changes at the same edge as they do. The read side is free when no AR waits for ``ARREADY``, fewer than eight read bursts are outstanding and the previous fetch has presented all its bursts. The write side is free when no AW waits for ``AWREADY``, fewer than eight write bursts are outstanding and no output has AW bursts or W beats left to present. A fetch or record that finds its side busy at E + 2 rises at most two edges after the side becomes free for it. A fetch and a load burst that are ready together, or a record and an output, are served in turn. On an engine that is enabled and idle, the first AR of a fetch therefore rises 5 edges after the commit of the ``DRING_PROD`` write that posts its descriptors.
 
 Where a software write and a hardware update meet on one register at the same edge:
 
@@ -443,18 +443,18 @@ Reads carry descriptor fetches and loads, and writes carry outputs and completio
      - samples per beat
    * - 1
      - N/4 beats from the base address
-     - up to 16 beats, split at 256-byte boundaries
+     - each burst runs from its first beat to the next 256-byte boundary or to the last beat of the span
      - 4
    * - 2 to 4
      - every beat from the one holding sample 0 to the one holding sample N-1, ceil(((N-1) * S + 1) / 4) beats
-     - up to 16 beats, split at 256-byte boundaries
+     - each burst runs from its first beat to the next 256-byte boundary or to the last beat of the span
      - 4 / S on average
    * - 5 to 65,535
      - one beat per sample
      - one single-beat burst (``ARLEN`` or ``AWLEN`` 0) per sample
      - 1
 
-An output sets ``WSTRB`` only on the bytes of its own samples, so the words between samples are never written, and no write beat has all its strobes clear. At strides of 1 to 4 the bursts of a load or an output carry one beat a cycle. Take a memory that holds every READY high, presents the R beats of a burst on consecutive cycles from 20 to 100 cycles after its AR handshake, and returns each B up to 99 cycles after the last W beat of its burst. The R beats of a load, and the W beats of an output, of a job that has its channel to itself then follow one a cycle from the first data beat of the job to its last, so the job moves 4 / S samples a cycle. The one exception is the output of a precoding size, which loses up to 3 cycles (2^a * 3^b) or 11 cycles (with a factor of 5) where neighbouring outputs share a bank. At strides of 5 or more each sample costs a single-beat burst, so a load or an output moves at most one sample a cycle, and the eight outstanding bursts of each direction bound it further. Take a memory that presents the R beat of a burst L cycles after its AR handshake and the B of a burst L cycles after its W handshake, and that holds ``ARREADY``, ``AWREADY`` and ``WREADY`` high. While no other burst of the same direction is outstanding, the AR of load burst k + 8 is then presented at most max(8, L + 1) cycles after the AR of burst k, and the W beat of output burst k + 8 at most max(8, L + 2) cycles after the W beat of burst k. A load therefore moves at least 8 samples per (L + 1) cycles and an output at least 8 samples per (L + 2) cycles, or one sample a cycle where L is below 7. The extra cycle of a load is the AR output register, which presents a burst in the cycle after the R beat that freed its slot. An output adds the W output register, which presents each W beat one cycle after its AW at the earliest. The output rate is counted on W beats because up to eight AWs of an output can be presented before its first sample is ready.
+An output sets ``WSTRB`` only on the bytes of its own samples, so the words between samples are never written, and no write beat has all its strobes clear. At strides of 1 to 4 the bursts of a load or an output carry one beat a cycle. Take a memory that holds every READY high, presents the R beats of a burst on consecutive cycles from 20 to 100 cycles after its AR handshake, and returns each B up to 99 cycles after the last W beat of its burst. The R beats of a load, and the W beats of an output, of a job that has its channel to itself then follow one a cycle from the first data beat of the job to its last, so the job moves 4 / S samples a cycle. The one exception is the output of a precoding size, which loses up to 3 cycles (2^a * 3^b) or 11 cycles (with a factor of 5) where neighbouring outputs share a bank. At strides of 5 or more each sample costs a single-beat burst, so a load or an output moves at most one sample a cycle, and the eight outstanding bursts of each direction bound it further. Take a memory whose R handshake comes L edges after the AR handshake and whose B handshake comes L edges after the W handshake, and that holds ``ARREADY``, ``AWREADY`` and ``WREADY`` high. While no other burst of the same direction is outstanding, the AR of load burst k + 8 is then presented at most max(8, L + 1) cycles after the AR of burst k, and the W beat of output burst k + 8 at most max(8, L + 2) cycles after the W beat of burst k. A load therefore moves at least 8 samples per (L + 1) cycles and an output at least 8 samples per (L + 2) cycles, or one sample a cycle where L is below 7. The extra cycle of a load is the AR output register, which presents a burst in the cycle after the R beat that freed its slot. An output adds the W output register, which presents each W beat one cycle after its AW at the earliest. The output rate is counted on W beats because up to eight AWs of an output can be presented before its first sample is ready.
 
 A job with ``FENCE`` set presents no read of its input on AR until the write response of every earlier job's completion record has been accepted. A fenced job that fails a descriptor check, or that follows only completed jobs, is not delayed. Jobs keep their fetch order across ring resizes, and a resize needs ``STATUS.IDLE``, so a fenced job fetched after a resize follows only completed jobs.
 
@@ -679,7 +679,7 @@ In fixed mode s_p is ``PASS_SHIFT`` field p, a right shift of 0 to 7, and s_out 
 Accuracy
 ~~~~~~~~
 
-Accuracy is measured against a double-precision DFT of the same integer input, with the output scaled by 2^e. For complex Gaussian input 12 dB below full scale in dynamic mode the specification's limits are an SQNR of 76 dB at every power-of-two size and 72 dB at every precoding size, and for a full-scale bin-centred tone 70 dB. By the triangle inequality an SQNR of S dB bounds the output energy, so the ratio of the output energy times 4^e to N times the input energy lies within (1 +/- 10^(-S/20))^2. At 76 dB that is 1 +/- 3.2 * 10^(-4), which is the Parseval limit.
+Accuracy is measured against a double-precision DFT of the same integer input, with the output scaled by 2^e. For complex Gaussian input 12 dB below full scale (I and Q each with a standard deviation of 32,767 * 10^(-12/20) / sqrt(2)) in dynamic mode the specification's limits are an SQNR of 76 dB at every power-of-two size and 72 dB at every precoding size, and for a full-scale bin-centred tone 70 dB. By the triangle inequality an SQNR of S dB bounds the output energy, so the ratio of the output energy times 4^e to N times the input energy lies within (1 +/- 10^(-S/20))^2. At 76 dB that is 1 +/- 3.2 * 10^(-4), which is the Parseval limit.
 
 A full-scale tone between bins spreads over every output bin, and 16-bit output rounding alone then limits SQNR to about 62 to 65 dB at 4,096 points. Such tones are measured for information only.
 

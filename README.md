@@ -72,7 +72,7 @@ A figure whose row names no commit comes from `.ci/run` on commit 4471166, whose
 | half-bin full-scale tone SQNR, for information | 63.6 dB at 4,096 points | none | `make accuracy` |
 | Parseval ratio, 236 Gaussian jobs of the reference model (commit 4471166) | within 1 +/- 3.74e-5 | 1 +/- 3.2e-4 | `make accuracy-model` |
 | four 4,096-point FFTs and one 3,240-point IDFT, doorbell to the last record's B, 100-cycle memory | 13,933 cycles | 14,000 cycles | `make test-top` (perf) |
-| 12-point IDFT jobs with eight queued, mean interval between records | 64.2 cycles | 96 cycles | `make test-top` (perf) |
+| 12-point IDFT jobs with eight queued (software keeps eight jobs posted whose records have not yet returned, on the 100-cycle memory of the throughput row), mean interval between records | 64.2 cycles | 96 cycles | `make test-top` (perf) |
 | mix of 12- to 48-point jobs in both directions, for information | 70.7 cycles per job | none | `make test-top` (perf) |
 | pass turnaround, last read to first read, every radix | 14 cycles | 15 cycles (budget of the plan) | `make test-top` (perf) |
 | gap in compute between jobs already loaded | 1 cycle | none | `make test-top` (perf) |
