@@ -241,15 +241,20 @@ puts [format "  %-20s %9s %10s %10s  %s" "end" endpoints "setup ps" "hold ps" "w
 set reset_port [get_ports rst_ni]
 set reset_setup_worst ""
 set reset_hold_worst ""
+# all_registers -data_pins also returns the reset and set pins, so they are taken out of that row
 set reset_ends [list \
   "output ports" [all_outputs] \
-  "register data pins" [all_registers -data_pins] \
+  "register data pins" [delete_from_list [all_registers -data_pins] [all_registers -async_pins]] \
   "register reset pins" [all_registers -async_pins]]
 foreach {label pins} $reset_ends {
-  set setup_paths [find_timing_paths -from $reset_port -to $pins -path_delay max \
-    -group_path_count 200000 -endpoint_path_count 1 -sort_by_slack]
+  # every search frees the paths of the one before, so the hold slack is read off first
   set hold_paths [find_timing_paths -from $reset_port -to $pins -path_delay min \
     -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $hold_paths] > 0} {
+    set hold_slack [[lindex $hold_paths 0] slack]
+  }
+  set setup_paths [find_timing_paths -from $reset_port -to $pins -path_delay max \
+    -group_path_count 200000 -endpoint_path_count 1 -sort_by_slack]
   if {[llength $setup_paths] == 0 || [llength $hold_paths] == 0} {
     puts "synth: no rst_ni path to the $label"
     exit 1
@@ -260,14 +265,13 @@ foreach {label pins} $reset_ends {
       set worst_setup $path_end
     }
   }
-  set worst_hold [lindex $hold_paths 0]
-  foreach {name path_end} [list reset_setup_worst $worst_setup reset_hold_worst $worst_hold] {
-    if {[set $name] eq "" || [$path_end slack] < [set $name]} {
-      set $name [$path_end slack]
+  foreach {name slack} [list reset_setup_worst [$worst_setup slack] reset_hold_worst $hold_slack] {
+    if {[set $name] eq "" || $slack < [set $name]} {
+      set $name $slack
     }
   }
   puts [format "  %-20s %9d %10.3f %10.3f  %s" $label [llength $setup_paths] \
-    [sta::time_sta_ui [$worst_setup slack]] [sta::time_sta_ui [$worst_hold slack]] \
+    [sta::time_sta_ui [$worst_setup slack]] [sta::time_sta_ui $hold_slack] \
     [get_full_name [$worst_setup pin]]]
   if {$label eq "register data pins"} {
     foreach path_end $setup_paths {

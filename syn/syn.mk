@@ -8,10 +8,11 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
 	@mkdir -p $(SYN_WORK)
 	$(SYN_FLOW) synth
+	set -o pipefail; \
 	LIB_FILES="$$($(SYN_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	DATABASE=$(SYN_WORK)/results/asap7/poplar_fft/base/1_synth.odb \
 	SDC=$(abspath syn/ppl_fft_top.sdc) \
-	set -o pipefail; openroad -no_init -exit syn/report.tcl | tee $(SYN_WORK)/timing.txt
+	openroad -no_init -exit syn/report.tcl | tee $(SYN_WORK)/timing.txt
 	@awk '/^synth: (rst_ni )?worst slack/ { \
 		if (!match($$0, /^synth: (worst slack -?[0-9]+\.[0-9]+ ps|rst_ni worst slack -?[0-9]+\.[0-9]+ ps setup, -?[0-9]+\.[0-9]+ ps hold) at the slow corner$$/)) { \
 			print "synth: unparsed slack line: " $$0; bad = 1 } \
