@@ -132,3 +132,8 @@ The plan was reviewed before design work began by reviewers who had only the req
      - medium
      - ``doc/interface.rst`` gives the register slave's commit edge, a table of the edges from each event to its effect, the fetch decision rule, the fetch bound of eight queued places and one register, the overlap and aliasing outcomes and the exact address arithmetic of the descriptor check. ``sw/ppl_regs.h`` no longer defines code 9.
      - ``read_update``, ``status_race``, ``ring_indices``, ``fence``, ``regs``, ``in_place`` and ``fetch_limit`` of ``make test-top``, whose printed latencies match the table
+   * - 25
+     - The whole-top SDC made every path from ``rst_ni`` false, because the reset is asynchronous at the flops. ``rst_ni`` also forms the register port's ``AWREADY``, ``WREADY`` and ``ARREADY`` and gates the push of every ``ppl_fifo``, so those synchronous paths went untimed in ``make synth`` and in the SDC an integrator takes. ``make synth`` also passed on a negative worst slack, because it checked only that a slack line was printed.
+     - medium
+     - ``rst_ni`` carries the same input delays as every other input and no exception. The report times its paths to the outputs, the register data pins and, as recovery and removal, the asynchronous pins. The target fails on a negative worst slack or ``rst_ni`` setup slack and on a missing or unparsed figure. The reset tree of the glue that no unit layout holds stays untimed after placement (README, Known issues).
+     - ``make synth`` on commit 2da546c, and the same netlist with the clock shortened to 1,000 ps in a scratch copy of the SDC, on which the target failed

@@ -7,7 +7,7 @@ The block is synthesized with the stock OpenROAD flow in ``$FLOW_HOME`` for ASAP
 
    TMPDIR=/tmp make synth JOBS=4
 
-The flow runs in ``build/syn``, and ``syn/report.tcl`` then times the netlist ``1_synth.odb`` and writes ``build/syn/timing.txt``. The target fails if no worst slack is reported. Synthesis of the full design takes about 42 minutes of processor time and 1.5 GB, most of it in ABC on the butterfly and the windows. The last run (commit 36a49f6) shared the machine with layouts and took 54 minutes.
+The flow runs in ``build/syn``, and ``syn/report.tcl`` then times the netlist ``1_synth.odb`` and writes ``build/syn/timing.txt``. The target fails when the worst setup slack, or the worst setup slack of the paths from ``rst_ni``, is negative, and when either figure is missing or cannot be parsed. Hold and removal slack are reported but not checked, because before clock tree synthesis they have neither the clock's insertion delay nor the flow's hold repair. Synthesis of the full design takes about 42 minutes of processor time and 1.5 GB, most of it in ABC on the butterfly and the windows. The last run (commit 2da546c) took 17 minutes for the flow's synthesis and 2 minutes and 2.1 GB for the report, with smaller runs beside it.
 
 Constraints
 -----------
@@ -24,9 +24,9 @@ Constraints
    * - input and output delay, min
      - 20 ps
    * - ``rst_ni``
-     - false path
+     - the input delays above, no exception
 
-The reset is asynchronous at every flop and is released by a synchronizer outside the block. It is left untimed here because the reset net is unbuffered before placement, and it must be timed as a recovery and removal check after placement.
+``rst_ni`` is released synchronously to ``clk_i`` by the system. Besides clearing every control flop asynchronously, it gates the register port's ``AWREADY``, ``WREADY`` and ``ARREADY`` and the push of every ``ppl_fifo``, so it is timed like any other input: into the output ports, into register data pins, and as recovery and removal checks into the asynchronous set and reset pins. Before placement the reset net has no driver, wire or buffer tree, so the recovery and removal figures cover only the logic between the port and the pins. The reset tree of the glue that no unit layout holds is not timed after placement (README, Known issues).
 
 Report
 ------
@@ -46,6 +46,8 @@ Report
      - the 25 worst endpoints with slack, logic levels, start and end unit
    * - endpoints within 500 ps
      - per end unit, the count of endpoints with less than 500 ps of slack, the failing count and the worst one
+   * - paths from ``rst_ni``
+     - the number of endpoints, the worst setup and hold slack and the worst endpoint for the output ports, the register data pins and the asynchronous pins, then the data pin endpoints by end unit, the worst setup and hold path in full and the worst ``rst_ni`` setup and hold slack
    * - full paths
      - the five worst paths in full, worst slack, total negative slack, cell count and area
 
@@ -65,7 +67,7 @@ This method has these limits:
 Results
 -------
 
-The figures below belong to commit 36a49f6, whose RTL is the current one. Worst setup slack at the slow corner is +249.3 ps with no failing endpoint. The netlist has 460,320 cells (45,739 flip-flops and 96 SRAM macros) and 87,180 um^2 of cell area, of which the macros take 28,090 um^2.
+The figures below belong to commit 2da546c, whose RTL is that of commit 36a49f6, the current one. Worst setup slack at the slow corner is +249.3 ps with no failing endpoint. The paths from ``rst_ni`` have +454.4 ps of setup slack at worst, into the word address of the DMA write side's burst split through the write client's handshake, and the READY outputs have +594.3 ps. Their hold slack is +30.7 ps to the outputs and +27.3 ps to register data pins. Their removal slack is -52.8 ps, which is the 20 ps minimum input delay against the 30 ps clock uncertainty and the flop's removal time, with an ideal clock and no reset tree. The netlist has 460,320 cells (45,739 flip-flops and 96 SRAM macros) and 87,180 um^2 of cell area, of which the macros take 28,090 um^2.
 
 .. list-table::
    :header-rows: 1
@@ -198,7 +200,7 @@ The butterfly kernel's worst paths ran through its ports. Placed alone with esti
 
 The twiddle unit (22,580 cells at 43 % utilization) closed global routing with +273.6 ps at WC in both of its attempts, but its detailed router did not converge in either. The second attempt, with four router threads, still had 15,947 violations after its first iteration and 14,702 part way through its second when it was stopped. Its seven ports hold small tables behind wide multiplexers, so the unit now runs at 30 % utilization and a placement density of 0.45. At those settings it closed global routing with +257.3 ps at WC, and its detailed router had 2,857 violations at 30 % of the first iteration when it was stopped, so convergence is still open.
 
-``rst_ni`` is timed like any other input here, from the unit's synthesis onwards, so its recovery and removal checks are part of every unit's slack (the path group ``asynchronous``). Timing it before placement is stricter than leaving it untimed, and the unit SDC therefore carries no exception for it. The synthesis SDC of the whole top leaves the reset untimed, because there its net is unbuffered.
+``rst_ni`` is timed like any other input here, from the unit's synthesis onwards, so its recovery and removal checks are part of every unit's slack (the path group ``asynchronous``). Timing it before placement is stricter than leaving it untimed, and the unit SDC therefore carries no exception for it. The whole-top SDC carries no exception for it either.
 
 Logic that is not laid out is the glue of the parents: ``ppl_fft_top``, ``ppl_compute``, ``ppl_butterfly``, ``ppl_load``, ``ppl_drain`` and the small modules they flatten (``ppl_bank_map``, ``ppl_bfp``, ``ppl_bfp_range``, ``ppl_bfp_out_shift``, ``ppl_drain_convert``, ``ppl_drain_peak``, ``ppl_butterfly_operand``, ``ppl_butterfly_store`` and the FIFOs). Its timing is the one from ``make synth`` above. Its worst endpoint is in the drain's conversion and peak stage, at +464.8 ps, and the paths that start in the glue of ``ppl_butterfly`` end in the complex multipliers, at +249.3 ps from the twiddle registers and +285.0 ps from the operand registers.
 

@@ -33,7 +33,7 @@ The interface, register map, descriptor and record layouts, and the exact arithm
 
 ## Release 1.0
 
-This is release 1.0. Its RTL is that of commit 36a49f6, on which `make synth` and `make gls` ran, and later commits change only the testbench, the documents, the register header and the layout scripts. It holds every feature listed below, and no known data corruption or hang remains. Every unit of `PNR_UNITS` has a layout row of the current RTL or a listed miss after at least two attempts, and five of the fifteen are misses (Layout and Known issues).
+This is release 1.0. Its RTL is that of commit 36a49f6, and later commits change only the testbench, the documents, the register header, the synthesis constraints and the synthesis and layout scripts. `make synth` and `make gls` last ran on commit 2da546c, whose whole-top SDC times `rst_ni` like every other input. It holds every feature listed below, and no known data corruption or hang remains. Every unit of `PNR_UNITS` has a layout row of the current RTL or a listed miss after at least two attempts, and five of the fifteen are misses (Layout and Known issues).
 
 ## Features
 
@@ -86,9 +86,11 @@ A figure whose row names no commit comes from `.ci/run` on commit 4471166, whose
 | top-level tests on fresh seeds, 40 per test (commit 84f051e, before the known-failure match and the kernel's port registers) | 968 runs, 928 passed, 40 failed, every failure `stride_rate` on the known drain loss | no failure outside the known issues | `make regress SEEDS=40 COVERAGE=` |
 | line and branch coverage, unit and top-level suites merged | 99.3 % of lines, 99.5 % of branches | 90 % | `make coverage` |
 | cover points of the test plan | 336 of 336 bins hit | every bin | `make coverage` |
-| worst setup slack after synthesis, slow corner, 1,627.6 ps clock, before placement (commit 36a49f6) | +249.3 ps | 0 ps or more | `make synth` |
-| cells after synthesis, including 96 SRAM macros (commit 36a49f6) | 460,320 | none | `make synth` |
-| area after synthesis (commit 36a49f6) | 87,180 um^2 | none | `make synth` |
+| worst setup slack after synthesis, slow corner, 1,627.6 ps clock, before placement (commit 2da546c) | +249.3 ps | 0 ps or more | `make synth` |
+| worst setup slack of the paths from `rst_ni` after synthesis: recovery, the register port's READYs and the FIFO pushes (commit 2da546c) | +454.4 ps | 0 ps or more | `make synth` |
+| worst hold and removal slack of the paths from `rst_ni` after synthesis, ideal clock and reset net, for information (commit 2da546c) | +30.7 ps to outputs, +27.3 ps to register data pins, -52.8 ps removal | none before placement | `make synth` |
+| cells after synthesis, including 96 SRAM macros (commit 2da546c) | 460,320 | none | `make synth` |
+| area after synthesis (commit 2da546c) | 87,180 um^2 | none | `make synth` |
 | synthesized top of commit 36a49f6 started from X in Icarus: control outputs after reset | every one known (13 of 15 control output bits at X before reset), register read accepted in the first cycle after reset | every one known | `make gls` |
 | synthesized top of commit 36a49f6, 15 jobs in three batches: 128- and 60-point jobs in both directions at strides 1 to 6 with one fenced, one ended by an R error and one rejected, four cut by a reset in mid-traffic, then a dynamic, a fixed-mode 128-point and an unscaled 24-point job | 11 records and 844 output samples bit-exact, the error records and their untouched outputs, every word of the cut jobs old or final, no word between samples written | bit-exact | `make gls` |
 
@@ -106,7 +108,7 @@ The synthesis and gate-level figures are from commit 36a49f6, whose RTL is the c
 | buffer pool, with 96 SRAM macros of 28,090 um^2 | 22,560 | 30,772 |
 | registers, plan, completion and top level | 9,674 | 1,351 |
 
-The synthesis figures come from the stock OpenROAD flow with ideal clocks and no wires, and the asynchronous reset is left untimed until placement, so they are not sign-off figures. `doc/synthesis.rst` breaks cells and area down by unit. The compute stage is the largest unit (46 % of the cells), and its eight complex multipliers are the largest single item, ahead of the load and drain windows. Building the pool's crossbar by bank took the pool from 56,363 cells and 34,659 um^2 (commit ecb6bd9) to 22,560 cells and 30,772 um^2.
+The synthesis figures come from the stock OpenROAD flow with ideal clocks and no wires, and the reset net has no buffer tree, so they are not sign-off figures. `doc/synthesis.rst` breaks cells and area down by unit. The compute stage is the largest unit (46 % of the cells), and its eight complex multipliers are the largest single item, ahead of the load and drain windows. Building the pool's crossbar by bank took the pool from 56,363 cells and 34,659 um^2 (commit ecb6bd9) to 22,560 cells and 30,772 um^2.
 
 ## Layout
 
@@ -142,7 +144,7 @@ These units missed, each after two or more attempts, with the best figure of eac
 | ppl_load_window_reduced (10 rows, 28,968 cells after synthesis, 45 %) | 2, missed | +240.6 ps WC setup after global routing with no overflow, 0.35 m of wire, M2 and M3 55 % used (commit 44344c7, whose window RTL is the current one). Detailed routing: 18,095 violations at 80 % of the first iteration after 32 minutes, four threads, 9.6 GB | the first attempt was stopped in global placement to land. The second reached detailed routing, where its violations still rose through the first iteration, and it was stopped there to leave the machine to the kernel. A looser die, as for the twiddle unit, was not tried. |
 | ppl_drain_window_reduced (32 slots, 34,033 cells after synthesis) | 2, missed | first attempt at 45 %: +246.0 ps WC setup after global routing with no overflow, M2 and M3 49 % and 45 % used, then 14,628 violations after the first iteration of detailed routing (31 minutes, four threads, 9.5 GB peak), commit 2aed04a. Second attempt at 30 % and a density of 0.45: +211.3 ps after global routing with no overflow, M2 and M3 40 % and 38 % used, then 13,298 violations after the first iteration (30 minutes, four threads, 11.0 GB peak), commit ba0cdf0 | the first attempt was stopped at the start of its second iteration to leave the machine to the kernel, and its die was loosened in `syn/syn.mk` as the twiddle unit's was. The looser die cut the first iteration's violations by only 9 %, and the second attempt was stopped there to land. |
 
-The full pool and the full windows are not in `PNR_UNITS` and run only by name (`make pnr-ppl_buffer_pool`, `make pnr-ppl_load_window`, `make pnr-ppl_drain_window`). The reduced units keep all their logic at a smaller size: the reduced pool has 64 words a bank on two `fakeram_64x20` macros, with the free list, the port stage, the crossbar and the read return of all 32 banks, and the reduced windows keep their bank pick, crossbar and retire logic with fewer rows or slots. A global placement of the whole top was not run. It is not needed for the unit-by-unit layout, and its memory would crowd out the unit runs. The parents' own glue (`ppl_fft_top`, `ppl_compute`, `ppl_butterfly`, `ppl_load`, `ppl_drain` and the modules they flatten) is not laid out, and its slack is the one from `make synth`.
+The full pool and the full windows are not in `PNR_UNITS` and run only by name (`make pnr-ppl_buffer_pool`, `make pnr-ppl_load_window`, `make pnr-ppl_drain_window`). The reduced units keep all their logic at a smaller size: the reduced pool has 64 words a bank on two `fakeram_64x20` macros, with the free list, the port stage, the crossbar and the read return of all 32 banks, and the reduced windows keep their bank pick, crossbar and retire logic with fewer rows or slots. A global placement of the whole top was not run. It is not needed for the unit-by-unit layout, and its memory would crowd out the unit runs. The parents' own glue (`ppl_fft_top`, `ppl_compute`, `ppl_butterfly`, `ppl_load`, `ppl_drain` and the modules they flatten) is not laid out, and its slack is the one from `make synth`, so its reset tree is not timed after placement (Known issues).
 
 ## Known issues
 
@@ -151,5 +153,6 @@ The full pool and the full windows are not in `PNR_UNITS` and run only by name (
 - The cell count has not been reduced. The multipliers, the load and drain windows and the bank crossbars dominate it (`doc/synthesis.rst`), and none of them was replaced by a smaller structure.
 - `SAT_COUNT` cannot reach its hold at 65,535 through the ports. A 4,096-point job has at most 57,344 conversions that can clamp (pass 0 never clamps), and the most found by search is about 20,700.
 - The layout of five of the 15 units of `PNR_UNITS` missed on detailed routing after two or three attempts each, and 10 have clean rows of the current RTL (see Layout). The reduced buffer pool fits the machine's memory alone (14.8 GB) but had 16,038 violations after its first iteration. The butterfly kernel routed clean in its second attempt but missed WC hold by 1.6 ps, and its third, with a 15 ps hold margin that closed hold after global routing, was stopped in its fourth routing iteration with 1,122 violations. The twiddle unit and the reduced load window did not converge at 45 % utilization, and a second run at a looser die was stopped part way (twiddle) or not made (load window). The reduced drain window had 14,628 violations after its first routing iteration at 45 % and 13,298 at 30 %, and both attempts were stopped there. The full pool, load window and drain window are not in `PNR_UNITS`, and no global placement of the whole top was run (`doc/synthesis.rst`). The block therefore has no complete layout, and the units that missed need a looser die, a smaller crossbar or more routing time before the block can be taped out.
+- The recovery and removal of `rst_ni` at the flops of the parents' glue, among them the compute stage's track and result FIFOs and the drain's plan and output FIFOs, are timed only by `make synth`, before placement, with an ideal clock and no reset tree. They are untimed after placement because no layout holds the glue: no unit of `PNR_UNITS` contains it and the whole top was not placed. The removal slack of -52.8 ps that `make synth` reports is the SDC's 20 ps minimum input delay against the 30 ps clock uncertainty and the flop's removal time, with no insertion delay or hold repair, and is not checked. The units' own reset timing is part of their layout rows.
 - A `DRING_PROD` written back below a value it held one or two cycles earlier lets the queue fetch past the new value. The specification requires software to only advance `DRING_PROD`, and the queue's assertion `a_no_fetch_past_prod` stops a simulation that breaks that rule. Holding fetch decisions for two cycles after every doorbell write would remove the case, at the cost of delaying fetches while doorbells come every two cycles, and was not done.
 - The testbench, the coverage figures, the proofs and the planted faults have limitations of their own, which are listed in the test plan (`doc/verification.rst`, section "Limitations").
