@@ -56,13 +56,13 @@ make -j4 --output-sync=target lint elab formal coverage
 make mutants MUTANT_JOBS=6
 ```
 
-These are the commands that CI runs through `.ci/run`. On a clean clone with an empty HOME, `.ci/run` took 27 minutes 18 seconds on an eight-core machine with nothing else running (commit d416960), within the half hour that CI aims at. On commit 4471166 it took 44 minutes 43 seconds on the same machine, beside the detailed routers of the butterfly kernel and the reduced drain window, so that figure is not a measurement on an idle machine. `make coverage` runs `make test` with coverage instrumentation and then merges and checks the data, so the suite runs once. `make test` runs the unit testbenches under `dv/unit/`, the reference model's self-check, every top-level test with its fixed seed, including the throughput and small-job measurements of the `perf` test, and the accuracy run. The testbench is constrained-random, and its `randomize()` calls need the z3 solver. `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and their simulation. `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks that its test fails, or proves it equivalent, either because both copies elaborate to an identical netlist or with eqy. `doc/verification.rst` is the test plan.
+These are the commands that CI runs through `.ci/run`. On a clean clone with an empty HOME, `.ci/run` took 27 minutes 18 seconds on an eight-core machine with nothing else running (commit d416960), within the half hour that CI aims at. On commit 2da546c it took 14 minutes 50 seconds on an eight-core machine, beside the Icarus compile and runs of `make gls`. `make coverage` runs `make test` with coverage instrumentation and then merges and checks the data, so the suite runs once. `make test` runs the unit testbenches under `dv/unit/`, the reference model's self-check, every top-level test with its fixed seed, including the throughput and small-job measurements of the `perf` test, and the accuracy run. The testbench is constrained-random, and its `randomize()` calls need the z3 solver. `make formal` runs the SymbiYosys proofs of `doc/formal.rst` and their simulation. `make mutants` applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the RTL and checks that its test fails, or proves it equivalent, either because both copies elaborate to an identical netlist or with eqy. `doc/verification.rst` is the test plan.
 
 Outside CI, `make regress SEEDS=n COVERAGE=` runs every top-level test, or those named in `REGRESS_TESTS`, on n fresh seeds without coverage instrumentation, `make synth` synthesizes the whole top, `make pnr` lays out each unit of `PNR_UNITS` (`make pnr-<module>` one of them, `make pnr-table` the table below) and `make gls` runs the synthesized netlist (`make gls-rtl` runs the same testbench on the RTL in Verilator). Other targets are `make accuracy` and `make accuracy-model`. Every target writes under `build`, or under the folder given as `BUILD=<dir>` on the make command line.
 
 ## Measured results
 
-A figure whose row names no commit comes from `.ci/run` on commit 4471166, whose RTL is that of commit 36a49f6.
+A figure whose row names no commit comes from `.ci/run` on commit 2da546c, whose RTL is that of commit 36a49f6.
 
 | figure | result | target | make target |
 |---|---|---|---|
@@ -91,10 +91,10 @@ A figure whose row names no commit comes from `.ci/run` on commit 4471166, whose
 | worst hold and removal slack of the paths from `rst_ni` after synthesis, ideal clock and reset net, for information (commit 2da546c) | +30.7 ps to outputs, +27.3 ps to register data pins, -52.8 ps removal | none before placement | `make synth` |
 | cells after synthesis, including 96 SRAM macros (commit 2da546c) | 460,320 | none | `make synth` |
 | area after synthesis (commit 2da546c) | 87,180 um^2 | none | `make synth` |
-| synthesized top of commit 36a49f6 started from X in Icarus: control outputs after reset | every one known (13 of 15 control output bits at X before reset), register read accepted in the first cycle after reset | every one known | `make gls` |
-| synthesized top of commit 36a49f6, 15 jobs in three batches: 128- and 60-point jobs in both directions at strides 1 to 6 with one fenced, one ended by an R error and one rejected, four cut by a reset in mid-traffic, then a dynamic, a fixed-mode 128-point and an unscaled 24-point job | 11 records and 844 output samples bit-exact, the error records and their untouched outputs, every word of the cut jobs old or final, no word between samples written | bit-exact | `make gls` |
+| synthesized top of commit 2da546c started from X in Icarus: control outputs after reset | every one known (13 of 15 control output bits at X before reset), register read accepted in the first cycle after reset | every one known | `make gls` |
+| synthesized top of commit 2da546c, 15 jobs in three batches: 128- and 60-point jobs in both directions at strides 1 to 6 with one fenced, one ended by an R error and one rejected, four cut by a reset in mid-traffic, then a dynamic, a fixed-mode 128-point and an unscaled 24-point job | 11 records and 844 output samples bit-exact, the error records and their untouched outputs, every word of the cut jobs old or final, no word between samples written | bit-exact | `make gls` |
 
-The synthesis and gate-level figures are from commit 36a49f6, whose RTL is the current one. `make synth` took 54 minutes of wall time and 1.5 GB. `make gls` on its netlist ran 72 cycles for the reset test and 2,023 for the job test. Its Icarus compile took about 3 minutes and the two runs about 20 minutes, in about 2 GB each, on a machine shared with layouts, so it runs outside CI. The Verilator route with Liberty cells was dropped after the flat 190 MB netlist passed 10.8 GB in Verilator. Cells and area per unit after synthesis (`make synth`, hierarchical, so small modules count in their parent):
+The synthesis and gate-level figures are from commit 2da546c, whose RTL is that of commit 36a49f6, the current one. `make synth` took 17 minutes for the flow's synthesis (1.5 GB) and 2 minutes for its report (2.1 GB). `make gls` on its netlist ran 72 cycles for the reset test and 2,023 for the job test, and took 10 minutes 31 seconds in all, at most 5.3 GB in one process, beside the CI run, so it runs outside CI. The Verilator route with Liberty cells was dropped after the flat 190 MB netlist passed 10.8 GB in Verilator. Cells and area per unit after synthesis (`make synth`, hierarchical, so small modules count in their parent):
 
 | unit | cells | area (um^2) |
 |---|---|---|
