@@ -7,7 +7,7 @@ The block is synthesized with the stock OpenROAD flow in ``$FLOW_HOME`` for ASAP
 
    TMPDIR=/tmp make synth JOBS=4
 
-The flow runs in ``build/syn``, and ``syn/report.tcl`` then times the netlist ``1_synth.odb`` and writes ``build/syn/timing.txt``. The target fails when the worst setup slack, or the worst setup slack of the paths from ``rst_ni``, is negative, and when either figure is missing or cannot be parsed. Hold and removal slack are reported but not checked, because before clock tree synthesis they have neither the clock's insertion delay nor the flow's hold repair. Synthesis of the full design takes about 42 minutes of processor time and 1.5 GB, most of it in ABC on the butterfly and the windows. The last run (commit 2da546c) took 17 minutes for the flow's synthesis and 2 minutes and 2.1 GB for the report, with smaller runs beside it.
+The flow runs in ``build/syn``, and ``syn/report.tcl`` then times the netlist ``1_synth.odb`` and writes ``build/syn/timing.txt``. The target fails when the worst setup slack, or the worst setup slack of the paths from ``rst_ni``, is negative, and when either figure is missing or cannot be parsed. Hold and removal slack are reported but not checked, because before clock tree synthesis they have neither the clock's insertion delay nor the flow's hold repair. In the last run (commit 2da546c) the flow's synthesis of the full design took 17 minutes of processor time and 1.5 GB, 77 % of it in ABC, and the report took 2 minutes and 2.1 GB.
 
 Constraints
 -----------
@@ -67,7 +67,7 @@ This method has these limits:
 Results
 -------
 
-The figures below belong to commit 2da546c, whose RTL is that of commit 36a49f6, the current one. Worst setup slack at the slow corner is +249.3 ps with no failing endpoint. The paths from ``rst_ni`` have +454.4 ps of setup slack at worst, into the word address of the DMA write side's burst split through the write client's handshake, and the READY outputs have +594.3 ps. Their hold slack is +30.7 ps to the outputs and +27.3 ps to register data pins. Their removal slack is -52.8 ps, which is the 20 ps minimum input delay against the 30 ps clock uncertainty and the flop's removal time, with an ideal clock and no reset tree. The netlist has 460,320 cells (45,739 flip-flops and 96 SRAM macros) and 87,180 um^2 of cell area, of which the macros take 28,090 um^2.
+The figures below belong to commit 2da546c, whose RTL is that of commit 36a49f6, the current one. Worst setup slack at the slow corner is +249.3 ps with no failing endpoint. The paths from ``rst_ni`` have +454.4 ps of setup slack at worst, into the word address of the DMA write side's burst split, and the READY outputs have +594.3 ps. Their hold slack is +30.7 ps to the outputs and +27.3 ps to register data pins. Their removal slack is -52.8 ps, which is the 20 ps minimum input delay against the 30 ps clock uncertainty and the flop's removal time, with an ideal clock and no reset tree. The netlist has 460,320 cells (45,739 flip-flops and 96 SRAM macros) and 87,180 um^2 of cell area, of which the macros take 28,090 um^2.
 
 .. list-table::
    :header-rows: 1
