@@ -239,49 +239,45 @@ puts ""
 puts "synth: paths from rst_ni at the slow corner"
 puts [format "  %-20s %9s %10s %10s  %s" "end" endpoints "setup ps" "hold ps" "worst setup end"]
 set reset_port [get_ports rst_ni]
-set reset_setup_worst ""
-set reset_hold_worst ""
+set reset_setup {}
+set reset_hold {}
+set async_pins [all_registers -async_pins]
 # all_registers -data_pins also returns the reset and set pins, so they are taken out of that row
 set reset_ends [list \
   "output ports" [all_outputs] \
-  "register data pins" [delete_from_list [all_registers -data_pins] [all_registers -async_pins]] \
-  "register reset pins" [all_registers -async_pins]]
+  "register data pins" [delete_from_list [all_registers -data_pins] $async_pins] \
+  "register reset pins" $async_pins]
 foreach {label pins} $reset_ends {
   # every search frees the paths of the one before, so the hold slack is read off first
   set hold_paths [find_timing_paths -from $reset_port -to $pins -path_delay min \
     -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
-  if {[llength $hold_paths] > 0} {
-    set hold_slack [[lindex $hold_paths 0] slack]
+  if {[llength $hold_paths] == 0} {
+    puts "synth: no rst_ni hold path to the $label"
+    exit 1
   }
+  set hold_slack [[lindex $hold_paths 0] slack]
   set setup_paths [find_timing_paths -from $reset_port -to $pins -path_delay max \
     -group_path_count 200000 -endpoint_path_count 1 -sort_by_slack]
-  if {[llength $setup_paths] == 0 || [llength $hold_paths] == 0} {
-    puts "synth: no rst_ni path to the $label"
+  if {[llength $setup_paths] == 0} {
+    puts "synth: no rst_ni setup path to the $label"
     exit 1
   }
   set worst_setup [lindex $setup_paths 0]
-  foreach path_end $setup_paths {
-    if {[$path_end slack] < [$worst_setup slack]} {
-      set worst_setup $path_end
-    }
-  }
-  foreach {name slack} [list reset_setup_worst [$worst_setup slack] reset_hold_worst $hold_slack] {
-    if {[set $name] eq "" || $slack < [set $name]} {
-      set $name $slack
-    }
-  }
+  lappend reset_setup [$worst_setup slack]
+  lappend reset_hold $hold_slack
   puts [format "  %-20s %9d %10.3f %10.3f  %s" $label [llength $setup_paths] \
     [sta::time_sta_ui [$worst_setup slack]] [sta::time_sta_ui $hold_slack] \
     [get_full_name [$worst_setup pin]]]
   if {$label eq "register data pins"} {
     foreach path_end $setup_paths {
       set key [unit_of [get_full_name [$path_end pin]]]
+      set slack [sta::time_sta_ui [$path_end slack]]
       if {![info exists reset_count($key)]} {
         set reset_count($key) 0
-        set reset_worst($key) [sta::time_sta_ui [$path_end slack]]
+        set reset_worst($key) $slack
       }
       incr reset_count($key)
-      set reset_worst($key) [expr {min($reset_worst($key), [sta::time_sta_ui [$path_end slack]])}]
+      set reset_worst($key) [expr {min($reset_worst($key), $slack)}]
     }
   }
 }
@@ -294,8 +290,8 @@ foreach key [lsort [array names reset_count]] {
 puts ""
 report_checks -from $reset_port -path_delay max -format full_clock_expanded
 report_checks -from $reset_port -path_delay min -format full_clock_expanded
-puts "synth: rst_ni worst slack [format %.3f [sta::time_sta_ui $reset_setup_worst]] ps setup,\
- [format %.3f [sta::time_sta_ui $reset_hold_worst]] ps hold at the slow corner"
+puts "synth: rst_ni worst slack [format %.3f [sta::time_sta_ui [tcl::mathfunc::min {*}$reset_setup]]] ps setup,\
+ [format %.3f [sta::time_sta_ui [tcl::mathfunc::min {*}$reset_hold]]] ps hold at the slow corner"
 
 puts ""
 report_checks -path_delay max -group_path_count 5 -format full_clock_expanded
