@@ -200,7 +200,7 @@ The engine changes register state and starts bus transfers at these edges after 
      - ``IRQ_STATUS``, ``ERR_STATUS``, ``ERR_COUNT`` and ``irq_o``
      - E + 2
 
-``irq_o`` is formed from ``IRQ_STATUS`` and ``CTRL`` without a register, so it changes at the same edge as they do. The read side is free when no AR waits for ``ARREADY``, fewer than eight read bursts are outstanding and the previous fetch has presented all its bursts. The write side is free when no AW waits for ``AWREADY``, fewer than eight write bursts are outstanding and no output has AW bursts or W beats left to present. A fetch or record that finds its side busy at E + 2 rises at most two edges after the side becomes free for it. A fetch and a load burst that are ready together, or a record and an output, are served in turn. On an engine that is enabled and idle, the first AR of a fetch therefore rises 5 edges after the commit of the ``DRING_PROD`` write that posts its descriptors.
+``irq_o`` is formed from ``IRQ_STATUS`` and ``CTRL`` without a register, so it changes at the same edge as they do. The read side is free when no AR waits for ``ARREADY``, fewer than eight read bursts are outstanding and the previous fetch has presented all its bursts. The write side is free when no AW waits for ``AWREADY``, fewer than eight write bursts are outstanding and no output has AW bursts or W beats left to present. A fetch or record whose side is busy just after E or just after E + 1 rises at most two edges after the side becomes free for it. A fetch and a load burst that are ready together, or a record and an output, are served in turn. On an engine that is enabled and idle, the first AR of a fetch therefore rises 5 edges after the commit of the ``DRING_PROD`` write that posts its descriptors.
 
 Where a software write and a hardware update meet on one register at the same edge:
 
